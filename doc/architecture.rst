@@ -1,0 +1,361 @@
+Microarchitecture
+=================
+
+Skive-IPsec is built twice from one set of units. This document fixes the
+connections between the units of the egress build. The ports, registers and
+host-memory formats seen by users are specified in the interface
+specification (``doc/interface.rst``). Every name below is a port of the unit
+that drives it, and the top level connects ports of the same name.
+
+All units run on ``clk`` with the synchronized active-low reset ``rst_n``.
+Every channel is a valid and ready handshake unless it is called a pulse.
+A pulse channel has no ready, and its receiver must always accept it.
+
+Conventions
+-----------
+
+Stream bytes follow AXI4-Stream order. Byte ``k`` of a beat is
+``tdata[8*k+7:8*k]``, and ``tkeep`` is contiguous from byte 0.
+
+AES blocks, keys, round keys, GHASH values and hash states follow NIST byte
+order. Byte 0 of a 16-byte block is bits ``[127:120]``. The function
+``sk_bswap128`` in ``sk_aes_func.vh`` converts between the two orders.
+
+Round keys are carried as one 1,920-bit bus, ``rk``, with round key ``i``
+in ``rk[128*i +: 128]``. AES-128 uses round keys 0 to 10.
+
+Host-memory contexts are little-endian 64-bit words except the template,
+salt and keys, which are byte strings. Byte ``b`` of a 256-bit AXI beat is
+``data[8*b+7:8*b]``.
+
+Common library (``rtl/common``)
+-------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports and behaviour
+   * - ``sk_ram_sp``
+     - Parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``. Ports ``clk``, ``en``,
+       ``we``, ``addr``, ``wdata``, ``rdata``. One-port RAM, read data one
+       cycle after ``en`` with ``we`` low. The simulation array is ``mem``.
+   * - ``sk_ram_1r1w``
+     - Parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``. Ports ``clk``, ``wr_en``,
+       ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``. Read
+       data one cycle after ``rd_en``. A read of the address written in the
+       same cycle returns the old word. The simulation array is ``mem``.
+   * - ``sk_fifo``
+     - Parameters ``WIDTH``, ``DEPTH`` (power of two), ``CNT_W``. Ports
+       ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
+       ``out_valid``, ``out_ready``, ``out_data``, ``count``. Flop storage,
+       first word fall-through, ``in_ready`` is ``count != DEPTH``.
+   * - ``sk_bank_ram``
+     - Parameters ``DEPTH``, ``WIDTH``, ``BANKS``, ``ADDR_W``. Ports ``clk``,
+       ``rst_n``, ``wr_valid``, ``wr_ready``, ``wr_addr``, ``wr_data``,
+       ``rd_valid``, ``rd_addr``, ``rd_data``. One write and one read per
+       cycle from ``BANKS`` one-port banks interleaved by the low address
+       bits. Reads are always taken and return data two cycles later. Writes
+       wait in a four-entry queue while a read holds their bank, and
+       ``wr_ready`` is low only when the queue is full. A read of an address
+       whose write is still queued returns the queued data.
+   * - ``sk_secded_enc``
+     - ``data[63:0]`` to ``code[71:0]``, combinational (72,64) Hsiao code.
+   * - ``sk_secded_dec``
+     - ``code[71:0]`` to ``data[63:0]``, ``corrected``, ``uncorrectable``,
+       combinational.
+   * - ``sk_rst_sync``
+     - ``clk``, ``rst_n_in``, ``rst_n_out``. Asserts at once, releases after
+       two clock edges.
+   * - ``sk_aes_func.vh``
+     - Functions ``sk_aes_sbox``, ``sk_aes_sub_word``, ``sk_aes_enc_round``
+       (state, round key, last), ``sk_aes_key_step``, ``sk_bswap128``.
+       Included inside a module body.
+
+RAMs larger than 4,096 bits are always instantiated through ``sk_ram_sp``
+or ``sk_ram_1r1w``. The testbench injects ECC errors by flipping bits of
+``mem`` in these models.
+
+Packet store (``sk_buf``)
+-------------------------
+
+``sk_buf`` owns ``s_axis_pkt``. It stores each packet in a chain of 256-byte
+pages and taps every accepted beat to the parser.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Signals
+   * - input stream
+     - in
+     - ``s_axis_pkt_tvalid``, ``s_axis_pkt_tready``, ``s_axis_pkt_tdata``,
+       ``s_axis_pkt_tkeep``, ``s_axis_pkt_tlast``, ``s_axis_pkt_tuser[15:0]``
+       (the top pads the build's tuser to 16 bits)
+   * - input hold
+     - in
+     - ``frm_in_hold`` (level). While high no beat is accepted at a packet
+       start. It is raised by the parser when its descriptor FIFO is full and
+       by ``sk_evt`` while disabled or sweeping.
+   * - tap (pulse)
+     - out
+     - ``buf_tap_valid``, ``buf_tap_data``, ``buf_tap_keep``,
+       ``buf_tap_last``, ``buf_tap_user[15:0]``, ``buf_tap_first``,
+       ``buf_tap_handle[7:0]`` (first page of the packet),
+       ``buf_tap_oversize`` (with ``buf_tap_last``: more than 9,216 bytes)
+   * - read request
+     - in
+     - ``frm_rd_valid``, ``buf_rd_ready``, ``frm_rd_handle``,
+       ``frm_rd_len[13:0]``, ``frm_rd_discard``
+   * - read data
+     - out
+     - ``buf_rd_tvalid``, ``frm_rd_tready``, ``buf_rd_tdata``,
+       ``buf_rd_tkeep``, ``buf_rd_tlast``
+
+A read request streams the packet (``ceil(len/32)`` beats, at most 288) and
+frees its pages as they are read. With ``frm_rd_discard`` set no data is
+returned and the pages are freed at one per cycle. Oversize packets keep
+only their first 9,216 bytes. Requests may name handles in any order.
+
+Parser and front editor (``sk_frm`` egress)
+-------------------------------------------
+
+The parser (``sk_frm_parse``) watches the tap and at ``tlast`` pushes one
+descriptor into a FIFO toward ``sk_sac``. It assigns the 16-bit input ordinal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Descriptor field
+     - Bits
+     - Meaning
+   * - ``dsc_handle``
+     - 8
+     - First page
+   * - ``dsc_len``
+     - 14
+     - Input length in bytes (9,216 when oversize)
+   * - ``dsc_sa``
+     - 12
+     - SA index (egress ``tuser``)
+   * - ``dsc_ord``
+     - 16
+     - Input ordinal
+   * - ``dsc_v6``
+     - 1
+     - Inner IP version is 6
+   * - ``dsc_hlen``
+     - 7
+     - Inner header length (20 or 40)
+   * - ``dsc_proto``
+     - 8
+     - IPv4 protocol or IPv6 next header
+   * - ``dsc_tos``
+     - 8
+     - IPv4 TOS or IPv6 traffic class
+   * - ``dsc_kind``
+     - 2
+     - ``SK_KIND_PROCESS``, ``SK_KIND_EXCEPTION`` or ``SK_KIND_DROP``
+   * - ``dsc_rsn``
+     - 8
+     - Reason for exception or drop
+
+The descriptor channel to ``sk_sac`` is ``frm_dsc_valid``, ``sac_dsc_ready``
+and the fields above with prefix ``frm_``.
+
+The front editor (``sk_frm_front``) takes dispatched jobs in order, reads the
+packet from ``sk_buf`` and sends one stream item per job to ``sk_gcm``:
+
+- process: in transport mode the inner IP header as clear beats (one beat of
+  20 bytes for IPv4, two beats of 32 and 8 bytes for IPv6), then the payload
+  (tunnel: the whole inner packet, transport: the bytes after the header)
+  followed by padding 1, 2, 3 and so on, the pad length and the next header,
+  aligned to byte 0 and packed, so the text is ``text_len`` bytes;
+- exception: the packet unchanged;
+- drop: one beat with ``tkeep`` zero and ``tlast`` set, and the packet's
+  pages are freed with a discard request.
+
+The stream to ``sk_gcm`` is ``frm_fe_tvalid``, ``gcm_fe_tready``,
+``frm_fe_tdata``, ``frm_fe_tkeep``, ``frm_fe_tlast``, ``frm_fe_clear`` (this
+beat is the clear header beat) and ``frm_fe_kind[1:0]``.
+
+Dispatch job (``sk_sac`` to the data side)
+------------------------------------------
+
+Dispatch issues exactly one job per descriptor, in one order, on one channel
+``sac_job_valid`` / ``sac_job_ready``. The top routes it to three receivers:
+the front-editor job FIFO, the back-editor job FIFO and, for GCM process jobs
+only, the ``sk_gcm`` key job. ``sac_job_ready`` is the AND of the readies
+that the job needs, and no receiver's ready depends on its valid.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Receivers
+     - Meaning
+   * - ``job_kind``
+     - 2
+     - all
+     - process, exception or drop
+   * - ``job_rsn``
+     - 8
+     - back
+     - reason for exception or drop
+   * - ``job_handle``
+     - 8
+     - front
+     - packet handle
+   * - ``job_len``
+     - 14
+     - front, back
+     - input length
+   * - ``job_text_len``
+     - 14
+     - front, gcm, back
+     - plaintext length with pad and trailer (process only)
+   * - ``job_pad_len``
+     - 8
+     - front
+     - number of pad bytes
+   * - ``job_next_hdr``
+     - 8
+     - front
+     - trailer next header (4, 41 or the inner protocol)
+   * - ``job_v6``, ``job_hlen``, ``job_tos``
+     - 1, 7, 8
+     - front, back
+     - inner header facts from the descriptor
+   * - ``job_sa``, ``job_ord``
+     - 12, 16
+     - back
+     - SA index and ordinal
+   * - ``job_tunnel``, ``job_outer_v6``, ``job_udp``, ``job_esn``,
+       ``job_dscp_set``
+     - 1 each
+     - back
+     - SA flags
+   * - ``job_spi``
+     - 32
+     - gcm, back
+     - SPI
+   * - ``job_seq``
+     - 64
+     - gcm, back
+     - assigned sequence number
+   * - ``job_tpl``
+     - 512
+     - back
+     - template bytes, byte ``b`` at ``[8*b+7:8*b]``
+   * - ``job_key256``
+     - 1
+     - gcm
+     - AES-256
+   * - ``job_rk``
+     - 1,920
+     - gcm
+     - round keys
+   * - ``job_h``, ``job_h2``
+     - 128 each
+     - gcm
+     - H and H squared
+   * - ``job_salt``
+     - 32
+     - gcm
+     - salt, first nonce byte in ``[31:24]``
+
+The padded length is ``text_len = L + pad + 2``, rounded up to a multiple of
+4, where ``L`` is the input length in tunnel mode and the input length less
+``hlen`` in transport mode.
+
+The receivers' ports are ``frm_fj_ready`` (front), ``frm_bj_ready`` (back)
+and ``gcm_kj_ready``. Each receiver latches the fields it needs when its
+valid (``sac_fj_valid``, ``sac_bj_valid``, ``sac_kj_valid``) is high.
+
+GCM datapath (``sk_gcm``)
+-------------------------
+
+The key job starts the keystream generator. It generates ``E(K, J0)`` and
+``ceil(text_len/16)`` counter blocks for each GCM process job and writes them
+into the keystream FIFO. The data side pairs each process item of the front
+stream, in order, with the next packet of keystream. Exception and drop items
+pass through unchanged, as do clear beats.
+
+The output stream to the back editor is ``gcm_be_tvalid``, ``frm_be_tready``,
+``gcm_be_tdata``, ``gcm_be_tkeep``, ``gcm_be_tlast``, ``gcm_be_clear`` and
+``gcm_be_kind``. The tag leaves on its own channel, ``gcm_tag_valid``,
+``frm_tag_ready``, ``gcm_tag[127:0]`` (NIST order), one per process packet in
+order, after that packet's last data beat.
+
+Back editor (``sk_frm_back``)
+-----------------------------
+
+The back editor pops one back-editor job per stream item. It writes the item
+into its 32 KiB hold buffer and sends it once its tag has arrived, with the
+outer header, UDP header, ESP header, IV and ICV. It emits ``m_axis_pkt`` and
+one record per drop or exception through ``frm_rec_valid``, ``evt_rec_ready``,
+``frm_rec_data[63:0]``. It keeps the 16-bit IPv4 identification counter.
+
+SA cache (``sk_sac``) and sequence state (``sk_seq``)
+-----------------------------------------------------
+
+``sk_sac`` is split into ``sk_sac_ctl`` (tags, lookup, park lists, replay
+queue, dispatch, context RAMs with SECDED, installed map, commands) and
+``sk_sac_mem`` (AXI4 master, fill slots with receive buffers, fill engine,
+write-back slots). ``sk_seq`` sits beside ``sk_sac_ctl`` and owns the
+sequence state RAM.
+
+``sk_sac_ctl`` to ``sk_sac_mem``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - fill request
+     - ``ctl_fill_valid``, ``mem_fill_ready``, ``ctl_fill_sa``,
+       ``ctl_fill_line``. ``sk_sac_mem`` accepts when a fill slot is free,
+       and issues the read only after the last B of every write of that SA.
+   * - fill done
+     - ``mem_fd_valid``, ``ctl_fd_ready``, ``mem_fd_line``, ``mem_fd_sa``,
+       ``mem_fd_err`` (AXI error), and the decoded line: ``mem_fd_flags[31:0]``,
+       ``mem_fd_spi``, ``mem_fd_salt``, ``mem_fd_limits[255:0]`` (soft bytes,
+       hard bytes, soft packets, hard packets from bit 0 up),
+       ``mem_fd_rk[1919:0]``, ``mem_fd_hk[511:0]`` (H in ``[127:0]``, H
+       squared in ``[255:128]``), ``mem_fd_tpl[511:0]``,
+       ``mem_fd_mut[511:0]`` (context bytes 0xC0 to 0xFF as read),
+       ``mem_fd_win[1023:0]``
+   * - write request
+     - ``ctl_wr_valid``, ``mem_wr_ready``, ``ctl_wr_sa``, ``ctl_wr_line``,
+       ``ctl_wr_kind`` (lease, evict, flush), ``ctl_wr_mut[511:0]``,
+       ``ctl_wr_win[1023:0]``, ``ctl_wr_win_en``
+   * - write done (pulse)
+     - ``mem_wd_valid``, ``mem_wd_line``, ``mem_wd_sa``, ``mem_wd_kind``,
+       ``mem_wd_err``
+
+``sk_sac_mem`` writes with AWID 0 only and keeps the write order. It reads
+with ARID equal to the fill slot. ``ctx_base`` comes from ``sk_evt``.
+
+Commands (``sk_evt`` to ``sk_sac``)
+-----------------------------------
+
+``evt_cmd_valid``, ``sac_cmd_ready``, ``evt_cmd_op[3:0]``,
+``evt_cmd_sa[11:0]``, ``evt_cmd_tag[7:0]``. Completion is a pulse
+``sac_cmd_done``, ``sac_cmd_done_tag``, ``sac_cmd_done_status``,
+``sac_cmd_done_op``, ``sac_cmd_done_sa``.
+
+Events (to ``sk_evt``, pulses)
+------------------------------
+
+``sac_evt_valid``, ``sac_evt_data[63:0]`` and ``seq_evt_valid``,
+``seq_evt_data[63:0]`` in the event word format of the interface
+specification. ``sk_evt`` queues both in the same cycle. ``sac_ecc_corr``
+is the number of errors corrected in the cycle (0 to 3).
+
+Registers to units
+------------------
+
+``evt_enable``, ``evt_ctx_base[63:0]``, ``evt_udp_port[15:0]`` and
+``evt_ready`` (the counter sweep is done).
