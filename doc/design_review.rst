@@ -1,0 +1,162 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it and reported faults they could show. A
+second review of the plan added DR-13 to DR-18. The Murphi models of
+``make model`` added M-1 and M-2. Each row gives the failing case, its
+severity, the fix and the test or run that covers it. A row whose test does
+not exist yet says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 26 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - DR-01
+     - Ingress. A packet's reference is released at its commit verdict, a miss
+       evicts the line and the write-back samples the window before the
+       commit's write lands. After a refetch a copy of the packet is accepted.
+     - high
+     - A packet counts on its line until its commit write has landed, and a
+       write-back snapshot waits for commits in flight.
+     - ``make model`` (``sa_pipeline``; the variant that releases at the
+       verdict reaches "accepted twice"). Ingress top-level test not written
+       yet.
+   * - DR-02
+     - Transport mode loses the stripped IP header, and tunnel mode loses the
+       inner DSCP and ECN.
+     - high
+     - The header travels as one clear beat past the crypto path, and DSCP and
+       ECN travel in the descriptor.
+     - ``dr02`` (egress). Ingress part not written yet.
+   * - DR-03
+     - Ingress CBC writes plaintext in place before SHA reads it, so every
+       packet longer than one SHA block fails its ICV.
+     - high
+     - Each engine reads every ring beat once into a local buffer that feeds
+       AES and SHA.
+     - Not written yet (CBC pool not built).
+   * - DR-04
+     - IPv6 with UDP encapsulation is sent with a zero UDP checksum.
+     - medium
+     - The checksum is computed over ESP header, IV, ciphertext and ICV, and
+       such packets wait in the hold buffer until the end is known.
+     - ``dr04`` and ``esp_check.py``
+   * - DR-05
+     - The 256-bit parameter word cannot hold the limits, SPI, salt and flags,
+       and a 128-bit descriptor cannot hold the dispatch fields.
+     - low
+     - 384-bit parameter word and a wider descriptor.
+     - ``make elab`` and ``dr05``
+   * - DR-06
+     - Invalidate waits for zero references while the SA's new packets park
+       and take references, so both wait forever.
+     - high
+     - Separate dispatched and parked counts. Invalidate waits only for
+       dispatched packets, and the parked list moves to a fill after the
+       write-back's B.
+     - Not written yet (invalidate not built).
+   * - DR-07
+     - Flush and eviction write-backs of one SA on different AWIDs land in the
+       wrong order, and the next fetch reuses numbers.
+     - high
+     - One AWID for every write. A fetch waits for the B of every write of its
+       SA.
+     - ``dr07`` and ``make model`` (``sa_messages``). Flush variant not written
+       yet.
+   * - DR-08
+     - After SLVERR on a write-back the SA is reinstalled with a stale number,
+       and the faulted line is written over the new context.
+     - high
+     - Sequence lease with a checked-out flag. Faulted lines are discarded
+       without a write-back. Install drops a cached copy without a write-back.
+     - ``axi_err`` and ``make model``
+   * - DR-09
+     - Ingress. An uncorrectable error on a clean line refetches it while
+       commits are in flight, and the refetch overwrites their window bits.
+     - high
+     - Refetch in place. Commits wait at the back editor until the refetch has
+       written the sequence state.
+     - Not written yet (ingress not built).
+   * - DR-10
+     - SA table valid bits and per-SA counters are never reset, so the first
+       packet can match a random entry.
+     - medium
+     - Valid bits in flops cleared by reset. A counter sweep holds the input.
+     - Not written yet (ingress and per-SA counters not built).
+   * - DR-11
+     - An unplanned reset loses an egress SA's cached number, and the next
+       fetch reuses numbers.
+     - high
+     - The lease. Reset clears the installed map. Ingress SAs must be rekeyed
+       after an unplanned reset.
+     - ``dr11`` and ``make model`` (reset with torn writes)
+   * - DR-12
+     - The CBC budget missed the IV block, and a parked 1,500-byte packet needs
+       7 pages.
+     - low
+     - Budget text corrected.
+     - CBC throughput not written yet. Page count: ``perf_miss``.
+   * - DR-13
+     - A flush issued while a lease renewal is in flight writes the old lease
+       after the new one. After a reset the fetch restarts below numbers
+       already sent, so GCM nonces repeat.
+     - high
+     - A flush waits for the SA's lease write response, and every state write
+       carries data sampled in issue order.
+     - ``make model`` (``sa_messages``; without the wait the invariant fails).
+       Flush is not built yet.
+   * - DR-14
+     - An ingress SA faulted on a dirty line is reinstalled and fetched with
+       its old window, so captured packets are accepted again.
+     - high
+     - Ingress sets the checked-out flag before the first commit. A normal
+       fetch that finds it set faults the SA until new keys are installed.
+     - Specified. Not written yet (ingress not built).
+   * - DR-15
+     - A scrub write of a window word, sampled before a commit, lands after it
+       and clears the committed bit.
+     - high
+     - Scrubs are read-modify-write operations in the commit pipeline.
+     - ``make model`` (``sa_pipeline`` models scrubs in the commit pipeline).
+       RTL test not written yet (ingress not built).
+   * - DR-16
+     - Ingress GCM takes the sequence number as its IV, so peers that choose
+       other IVs fail every ICV.
+     - high
+     - Ingress builds the nonce from the IV carried in the packet.
+     - Specified. Generator ``gen_ingress.py`` uses IVs unrelated to the
+       number. Ingress test not written yet.
+   * - DR-17
+     - UDP-encapsulated transport packets that crossed a NAT are delivered with
+       a wrong TCP checksum.
+     - medium
+     - A checksum adjustment in the ingress context, applied at release.
+     - Specified. Not written yet (ingress not built).
+   * - DR-18
+     - A reset abandons an AXI write burst that the interconnect still
+       expects to finish.
+     - high
+     - The block is used behind an AXI isolation bridge that completes open
+       bursts and drops old responses. The testbench memory includes it.
+     - ``dr11`` with the memory model running through the reset, and
+       ``make model`` (torn writes at reset)
+   * - M-1
+     - An egress line evicted with no packet sent is clean, so it is dropped
+       without a write-back. Host memory keeps the checked-out flag from the
+       lease write, and every refetch skips 65,536 numbers.
+     - medium
+     - An egress line is dirty from its lease write on, so every eviction
+       writes the exact number and clears the flag.
+     - ``make model`` (``sa_messages``), ``dr07`` checks contiguous numbers
+   * - M-2
+     - A lease response returns for a line that was evicted and refilled for
+       another SA, and updates the wrong lease.
+     - medium
+     - A line with a lease write in flight is never a victim.
+     - ``make model`` (``sa_messages`` flags an unexpected lease response)
