@@ -1,0 +1,54 @@
+# Common library unit tests
+
+LIB_COMMON_DIR   := dv/unit/common
+LIB_COMMON_BUILD := build/lib/common
+LIB_COMMON_TESTS := secded aes gf128 fifo bank_ram ram_1r1w
+# SYNCASYNCNET is waived because the bound checkers sample rst_n in
+# disable iff while the RTL uses it as an asynchronous reset.
+LIB_VERILATOR    := verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j 2 \
+                    -Irtl/include -Irtl/common -I$(LIB_COMMON_DIR)
+
+LIB_COMMON_SRC_secded   := rtl/common/sk_secded_enc.v rtl/common/sk_secded_dec.v
+LIB_COMMON_SRC_aes      := $(LIB_COMMON_DIR)/aes_iter.v
+LIB_COMMON_SRC_gf128    :=
+LIB_COMMON_SRC_ram_1r1w := rtl/common/sk_ram_1r1w.v rtl/common/sk_rst_sync.v
+LIB_COMMON_SRC_fifo     := rtl/common/sk_fifo.v dv/sva/sk_fifo_sva.sv \
+                           $(LIB_COMMON_DIR)/fifo_test.sv
+LIB_COMMON_SRC_bank_ram := rtl/common/sk_ram_sp.v rtl/common/sk_bank_ram.v \
+                           dv/sva/sk_bank_ram_sva.sv $(LIB_COMMON_DIR)/bank_ram_test.sv
+
+UNIT_TESTS += test-common
+
+.PHONY: test-common $(addprefix test-common-,$(LIB_COMMON_TESTS))
+
+test-common: $(addprefix test-common-,$(LIB_COMMON_TESTS))
+	@echo "test-common: $(words $(LIB_COMMON_TESTS)) passed, 0 failed"
+
+# Build and run one test, failing on a non-zero exit or a missing pass line
+$(addprefix test-common-,$(LIB_COMMON_TESTS)): test-common-%:
+	@echo "test-common: building tb_$*"
+	@mkdir -p $(LIB_COMMON_BUILD)
+	@$(LIB_VERILATOR) --top-module tb_$* -Mdir $(LIB_COMMON_BUILD)/tb_$* \
+	  $(LIB_COMMON_SRC_$*) $(LIB_COMMON_DIR)/tb_$*.sv \
+	  > $(LIB_COMMON_BUILD)/tb_$*.build.log 2>&1 \
+	  || (cat $(LIB_COMMON_BUILD)/tb_$*.build.log; exit 1)
+	@echo "test-common: running tb_$*"
+	@status=0; $(LIB_COMMON_BUILD)/tb_$*/Vtb_$* > $(LIB_COMMON_BUILD)/tb_$*.log 2>&1 || status=$$?; \
+	  cat $(LIB_COMMON_BUILD)/tb_$*.log; \
+	  test $$status -eq 0 && grep -q "^$*: [0-9]* passed, 0 failed" $(LIB_COMMON_BUILD)/tb_$*.log
+
+# Unbounded read-after-write proof of the banked RAM at 8 words by 1 bit
+FORMAL_RUNS += formal-common
+
+.PHONY: formal-common
+formal-common:
+	@echo "formal-common: proving sk_bank_ram read-after-write"
+	@rm -rf $(LIB_COMMON_BUILD)/formal
+	@mkdir -p $(LIB_COMMON_BUILD)
+	@sby -f -d $(LIB_COMMON_BUILD)/formal $(LIB_COMMON_DIR)/formal/sk_bank_ram.sby \
+	  > $(LIB_COMMON_BUILD)/formal.log 2>&1 || true
+	@if grep -q "DONE (PASS" $(LIB_COMMON_BUILD)/formal.log; then \
+	  echo "formal-common: 1 passed, 0 failed"; \
+	else \
+	  tail -20 $(LIB_COMMON_BUILD)/formal.log; echo "formal-common: 0 passed, 1 failed"; exit 1; \
+	fi

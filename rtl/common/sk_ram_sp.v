@@ -1,0 +1,29 @@
+// One-port RAM wrapper
+
+module sk_ram_sp #(
+    parameter DEPTH  = 256,
+    parameter WIDTH  = 256,
+    parameter ADDR_W = 8
+) (
+    input  wire              clk,
+    input  wire              en,
+    input  wire              we,
+    input  wire [ADDR_W-1:0] addr,
+    input  wire [ WIDTH-1:0] wdata,
+    output reg  [ WIDTH-1:0] rdata
+);
+
+  reg [WIDTH-1:0] mem[0:DEPTH-1];
+
+  // Write, or read into the output register
+  always @(posedge clk) begin
+    if (en) begin
+      if (we) begin
+        mem[addr] <= wdata;
+      end else begin
+        rdata <= mem[addr];
+      end
+    end
+  end
+
+endmodule
