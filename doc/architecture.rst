@@ -57,13 +57,17 @@ Common library (``rtl/common``)
        cycle from ``BANKS`` one-port banks interleaved by the low address
        bits. Reads are always taken and return data two cycles later. Writes
        wait in a four-entry queue while a read holds their bank, and
-       ``wr_ready`` is low only when the queue is full. A read of an address
-       whose write is still queued returns the queued data.
+       ``wr_ready`` is low only when the queue is full. A read sees every
+       write accepted in an earlier cycle, including one still queued, and
+       returns the old word for a write accepted in the same cycle.
+       ``DEPTH`` is ``2**ADDR_W`` and ``BANKS`` a power of two of at least 2.
    * - ``sk_secded_enc``
      - ``data[63:0]`` to ``code[71:0]``, combinational (72,64) Hsiao code.
+       ``code[63:0]`` is the data and ``code[71:64]`` the check bits.
    * - ``sk_secded_dec``
      - ``code[71:0]`` to ``data[63:0]``, ``corrected``, ``uncorrectable``,
-       combinational.
+       combinational. A non-zero syndrome that matches no column is
+       uncorrectable.
    * - ``sk_rst_sync``
      - ``clk``, ``rst_n_in``, ``rst_n_out``. Asserts at once, releases after
        two clock edges.
@@ -113,8 +117,12 @@ pages and taps every accepted beat to the parser.
      - ``buf_rd_tvalid``, ``frm_rd_tready``, ``buf_rd_tdata``,
        ``buf_rd_tkeep``, ``buf_rd_tlast``
 
-A read request streams the packet (``ceil(len/32)`` beats, at most 288) and
-frees its pages as they are read. With ``frm_rd_discard`` set no data is
+The tap follows acceptance by one cycle. A read request may be made from the
+cycle of the packet's ``buf_tap_last`` on. It streams the packet
+(``ceil(len/32)`` beats, at most 288, the last beat's keep taken from
+``len``) and frees its pages as they are read, following the stored page
+chain to its end. Reads of two or more beats follow each other without a
+gap. With ``frm_rd_discard`` set no data is
 returned and the pages are freed at one per cycle. Oversize packets keep
 only their first 9,216 bytes. Requests may name handles in any order.
 
