@@ -165,7 +165,9 @@ constant over a packet.
 Ordering
 ~~~~~~~~
 
-Packets of one SA leave in input order, and so do their records. Packets of
+Packets of one SA leave in input order, and so do their records. The order
+between ``m_axis_pkt`` and ``m_axis_rec`` is free, so a record can leave
+before a packet that arrived earlier. Packets of
 different SAs may leave in any order, because a packet whose SA misses in the
 cache waits while others pass. Exceptions and drops found by the parser
 (reasons 0x01 to 0x05) are not ordered with the packets of their SA index.
