@@ -28,8 +28,8 @@ every ready and valid driven by the block is low: ``s_axis_pkt_tready``, ``m_axi
 ``s_axil_wready``, ``s_axil_arready``, ``s_axil_bvalid`` and
 ``s_axil_rvalid``.
 
-A reset clears the installed map, every cached line, every queue and every
-register to its reset value. Packets inside the block are lost without a
+A reset clears the installed map and the fault state of every SA, every
+cached line, every queue and every register to its reset value. Packets inside the block are lost without a
 record. After reset the AXI4-Lite port accepts accesses at once.
 ``s_axis_pkt`` accepts a beat only when ``STATUS.READY`` is 1 and
 ``CTRL.ENABLE`` is 1. ``STATUS.READY`` rises at most 4,200 cycles after the
@@ -281,9 +281,13 @@ Records
      - both
      - drop
 
-Checks apply in this order: oversize, malformed, exception, then the SA
-checks (not installed or faulted, context not valid, cipher, hard lifetime,
-sequence overflow). A packet gets the first reason that applies.
+Checks apply in this order: oversize, malformed, fragment, IPv4 options,
+IPv6 extension header, then the SA checks (not installed or faulted, context
+not valid, cipher, hard lifetime, sequence overflow). A packet gets the first
+reason that applies. An IPv4 header with IHL above 5 is an options exception
+even when IHL times 4 exceeds the packet. The length in a record is the
+number of bytes received, 32 for every beat before the last plus the bytes
+enabled by ``tkeep`` on the last.
 
 SA contexts in host memory
 --------------------------
@@ -465,7 +469,7 @@ The output packet is, in order:
 
 In tunnel mode with an IPv4 outer header the identification is a 16-bit
 counter that is 0 after reset and increments after every such packet that is
-sent. A tunnel-mode IPv4 outer header never carries a fragment offset.
+sent. Of the template's flags and fragment offset only DF is kept.
 
 GCM
 ~~~
@@ -484,11 +488,16 @@ it is set. No number is sent twice for one SA, across evictions, faults and
 resets.
 
 When the SA is fetched into the cache, the block writes SEQ = ``S``, LEASE =
-``S + 65,536``, CHECKED_OUT = 1 and the other mutable fields, and waits for
-the write response before the SA's first packet is processed. The cache never
+``S + 65,536``, CHECKED_OUT = 1 and the current BYTES, PKTS and expiry flags,
+and waits for the write response before the SA's first packet is processed.
+Every later write of the mutable part (renewal, eviction) also carries the
+current counts and flags. CBC SAs are fetched and leased like GCM SAs before
+their packets are dropped with reason 0x13. The cache never
 sends a number above the LEASE held in host memory. When fewer than 32,768
 numbers remain below the lease, the block writes LEASE + 65,536 ahead of
-need. A packet whose number would pass the lease waits.
+need. A packet whose number would pass the lease waits. An egress line is written
+back on every eviction, even when no packet used it, because host memory
+holds CHECKED_OUT set from the lease write onwards.
 
 When the line leaves the cache (eviction, invalidate, uninstall) the block
 writes the exact SEQ, the current counts and CHECKED_OUT = 0. After a reset,
@@ -504,7 +513,8 @@ Lifetimes
 BYTES counts the input length of every processed packet, and PKTS counts the
 packets. Before a packet is processed, if a hard limit is non-zero and its
 count has reached it, the packet is dropped with reason 0x0B. The first such
-drop raises a hard-expiry event (info 0) and sets HARD_EXPIRED. After a
+drop raises a hard-expiry event (info 0) and sets HARD_EXPIRED. An SA raises
+at most one hard-expiry event, whichever cause comes first. After a
 packet is counted, if a soft limit is non-zero and its count has reached it
 and SOFT_EXPIRED is clear, a soft-expiry event is raised and SOFT_EXPIRED is
 set. Each event is raised at most once per SA while the flags persist in the
@@ -557,6 +567,10 @@ Where requests meet
        goes back to an older lease
    * - two commands
      - executed one at a time in queue order
+   * - an install of an SA that is installed and cached
+     - the cached copy is dropped without a write-back, so the next fetch
+       starts at LEASE; if the line had been evicted before, it starts at
+       SEQ. Either start is safe, and which one applies is free
 
 Ingress rules fixed ahead of the ingress build
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
