@@ -52,8 +52,10 @@ module sk_buf_sva #(
   ));
 
   // Accept nothing in reset
+  // A reset held from time zero has no edge in simulation and acts at the
+  // first clock, so the check starts in the second reset cycle.
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_pkt_tready && !buf_rd_ready && !buf_rd_tvalid);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !s_axis_pkt_tready && !buf_rd_ready && !buf_rd_tvalid);
 
   // Check handshake stability
   a_in_held :

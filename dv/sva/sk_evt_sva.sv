@@ -26,9 +26,11 @@ module sk_evt_sva (
 );
 
   // Take and offer nothing in reset
+  // A reset held from time zero has no edge in simulation and acts at the
+  // first clock, so the check starts in the second reset cycle.
   a_reset_quiet :
   assert property (@(posedge clk)
-    !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
+    !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
       && !s_axil_bvalid && !s_axil_rvalid && !m_axis_rec_tvalid && !evt_cmd_valid);
 
   // Hold responses and streams while stalled

@@ -56,9 +56,11 @@ module sk_frm_back_sva (
   ));
 
   // Check ports are quiet in reset
+  // A reset held from time zero has no edge in simulation and acts at the
+  // first clock, so the check starts in the second reset cycle.
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !frm_bj_ready && !frm_be_tready && !frm_tag_ready
+      !rst_n ##1 !rst_n |-> !frm_bj_ready && !frm_be_tready && !frm_tag_ready
       && !m_axis_pkt_tvalid && !frm_rec_valid);
 
   // Check byte enables and tuser

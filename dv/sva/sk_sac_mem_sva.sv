@@ -115,8 +115,10 @@ module sk_sac_mem_sva #(
   end
 
   // Quiet outputs during reset
+  // A reset held from time zero has no edge in simulation and acts at the
+  // first clock, so the check starts in the second reset cycle.
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid &&
                    !m_axi_bready && !m_axi_rready && !mem_fill_ready && !mem_wr_ready &&
                    !mem_fd_valid && !mem_wd_valid);
 
