@@ -21,3 +21,11 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_ready*
 // The egress parser and front editor have no ingress behaviour yet
 lint_off -rule UNUSEDPARAM -file "*rtl/frm/sk_frm_parse.v" -match "*DIRECTION*"
 lint_off -rule UNUSEDPARAM -file "*rtl/frm/sk_frm_front.v" -match "*DIRECTION*"
+
+// FIFO counts, input readies and popped valids are read by the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm.v" -match "*'*_count'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm.v" -match "*'*_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm.v" -match "*'j0_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm.v" -match "*'meta_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm.v" -match "*'aes_valid'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/gcm/sk_gcm_xor.v" -match "*'entry_count'*"
