@@ -1,0 +1,17 @@
+// Egress testbench package
+
+package sk_tb_pkg;
+
+  `include "sk_defs.vh"
+  `include "sk_model_dpi.svh"
+  `include "sk_tb_util.svh"
+  `include "sk_tb_packet.svh"
+  `include "sk_tb_context.svh"
+  `include "sk_tb_mem.svh"
+  `include "sk_tb_axil.svh"
+  `include "sk_tb_stream.svh"
+  `include "sk_tb_scoreboard.svh"
+  `include "sk_tb_env.svh"
+  `include "sk_tb_tests.svh"
+
+endpackage

@@ -1,0 +1,443 @@
+// Scoreboard and invariant checks
+
+class sk_expect;
+  int ordinal;
+  int sa;
+  int status;
+  bit [63:0] rec;
+  longint unsigned seq;
+  byte unsigned out[$];
+  sk_packet pkt;
+  sk_ctx_img_t ctx_img;
+  bit pkt_due;
+  bit rec_due;
+  bit bad;
+  longint unsigned out_first;
+  longint unsigned out_last;
+endclass
+
+class sk_order_list;
+  int q[$];
+endclass
+
+class sk_scoreboard;
+  sk_sa_ctx ctx[int];
+  sk_expect pending[int];
+  sk_expect done_q[$];
+  bit keep_done;
+  sk_order_list pkt_order[int];
+  sk_order_list rec_order[int];
+  bit seen_seq[bit [91:0]];
+  int epoch[int];
+  longint unsigned last_seq[int];
+  longint unsigned first_seq[int];
+  bit [63:0] exp_events[$];
+  bit [15:0] ipv4_id;
+  bit check_contiguous = 1;
+  int passed;
+  int processed;
+  int exceptions;
+  int drops;
+  int reasons[int];
+  int dump_fd;
+  longint unsigned now;
+
+  byte unsigned pkt_in[10240];
+  byte unsigned pkt_out[10240];
+  longint unsigned evt[4];
+
+  function int outstanding();
+    return pending.size();
+  endfunction
+
+  // A new key starts a fresh sequence space for the SA
+  function void new_key(int sa);
+    if (epoch.exists(sa)) epoch[sa]++;
+    else epoch[sa] = 1;
+    if (last_seq.exists(sa)) last_seq.delete(sa);
+    if (first_seq.exists(sa)) first_seq.delete(sa);
+  endfunction
+
+  function void forget_order(int sa);
+    if (last_seq.exists(sa)) last_seq.delete(sa);
+  endfunction
+
+  function void predict(sk_packet p);
+    sk_expect e = new();
+    int status;
+    int out_len;
+    int nevt;
+    int len;
+    bit [63:0] rec;
+    longint unsigned seq;
+    len = p.len();
+    for (int i = 0; i < len && i < 10240; i++) pkt_in[i] = p.data[i];
+    status = skm_egress(p.sa, p.ordinal, pkt_in, len, pkt_out, out_len, rec, seq, nevt, evt);
+    e.ordinal = p.ordinal;
+    e.sa = p.sa;
+    e.status = status;
+    e.rec = rec;
+    e.seq = seq;
+    e.pkt = p;
+    for (int i = 0; i < out_len; i++) e.out.push_back(pkt_out[i]);
+    e.pkt_due = (status == 1 || status == 3);
+    e.rec_due = (rec != 0);
+    if (status < 0 || (status == 1 && rec != 0) || (status != 1 && rec == 0))
+      sk_log::error($sformatf(
+                    "model: inconsistent prediction for ordinal %0d (status %0d rec 0x%016h)",
+                    p.ordinal,
+                    status,
+                    rec
+                    ));
+    if (dump_fd != 0 && status == 1 && ctx.exists(p.sa)) ctx[p.sa].to_image(e.ctx_img);
+    if (pending.exists(p.ordinal))
+      sk_log::error($sformatf("scoreboard: ordinal %0d reused while still outstanding", p.ordinal));
+    pending[p.ordinal] = e;
+
+    // Per-SA order applies to processed packets and to SA-check records
+    if (status == 1) begin
+      if (!pkt_order.exists(p.sa)) pkt_order[p.sa] = new();
+      pkt_order[p.sa].q.push_back(p.ordinal);
+    end
+    if (rec != 0 && rec[59:52] >= 8'h06) begin
+      if (!rec_order.exists(p.sa)) rec_order[p.sa] = new();
+      rec_order[p.sa].q.push_back(p.ordinal);
+    end
+    for (int i = 0; i < nevt && i < 4; i++) exp_events.push_back(evt[i]);
+  endfunction
+
+  function void check_order(sk_order_list list, int sa, int ordinal, string what);
+    if (list == null || list.q.size() == 0) return;
+    if (list.q[0] != ordinal)
+      sk_log::error(
+          $sformatf(
+          "order: SA %0d %s of ordinal %0d left before ordinal %0d", sa, what, ordinal, list.q[0]));
+    foreach (list.q[i]) begin
+      if (list.q[i] == ordinal) begin
+        list.q.delete(i);
+        break;
+      end
+    end
+  endfunction
+
+  function void mismatch(sk_expect e, string msg);
+    e.bad = 1;
+    sk_log::error(
+        $sformatf(
+        "ordinal %0d SA %0d (%s, %0d bytes): %s", e.ordinal, e.sa, e.pkt.kind, e.pkt.len(), msg));
+  endfunction
+
+  function void complete(sk_expect e);
+    if (e.pkt_due || e.rec_due) return;
+    if (!e.bad) passed++;
+    if (e.status == 1) processed++;
+    else if (e.status == 3) exceptions++;
+    else drops++;
+    if (e.rec != 0) begin
+      if (reasons.exists(int'(e.rec[59:52]))) reasons[int'(e.rec[59:52])]++;
+      else reasons[int'(e.rec[59:52])] = 1;
+    end
+    if (keep_done) done_q.push_back(e);
+    pending.delete(e.ordinal);
+  endfunction
+
+  function void check_packet(ref sk_bytes_t bytes, input bit [31:0] user,
+                             input longint unsigned first, input longint unsigned last);
+    sk_expect e;
+    int ordinal;
+    int sa;
+    int status;
+    bit masked;
+    ordinal = int'(user[15:0]);
+    sa = int'(user[27:16]);
+    status = int'(user[29:28]);
+    if (user[31:30] != 0) sk_log::error($sformatf("sink: tuser 0x%08h has bits 31:30 set", user));
+    if (!pending.exists(ordinal)) begin
+      sk_log::error(
+          $sformatf(
+          "sink: packet for ordinal %0d SA %0d status %0d was not expected", ordinal, sa, status));
+      return;
+    end
+    e = pending[ordinal];
+    if (!e.pkt_due) begin
+      mismatch(e, $sformatf(
+               "unexpected packet with status %0d (expected drop record 0x%016h)", status, e.rec));
+      e.rec_due = 0;
+      complete(e);
+      return;
+    end
+    e.pkt_due   = 0;
+    e.out_first = first;
+    e.out_last  = last;
+    if (sa != e.sa || status != e.status)
+      mismatch(e, $sformatf(
+               "tuser SA %0d status %0d, expected SA %0d status %0d (record 0x%016h)",
+               sa,
+               status,
+               e.sa,
+               e.status,
+               e.rec
+               ));
+    masked = (status == 1 && ctx.exists(sa) && ctx[sa].tunnel() && !ctx[sa].outer_v6());
+    compare_bytes(e, bytes, masked);
+    if (status == 1) begin
+      check_order(pkt_order.exists(sa) ? pkt_order[sa] : null, sa, ordinal, "packet");
+      check_esp(e, bytes);
+      if (dump_fd != 0) dump(e, bytes);
+    end
+    complete(e);
+  endfunction
+
+  function void compare_bytes(sk_expect e, ref sk_bytes_t bytes, input bit masked);
+    int first_bad;
+    first_bad = -1;
+    if (bytes.size() != e.out.size()) begin
+      mismatch(e, $sformatf("length %0d, expected %0d", bytes.size(), e.out.size()));
+      return;
+    end
+    for (int i = 0; i < bytes.size(); i++) begin
+      if (masked && (i == 4 || i == 5 || i == 10 || i == 11)) continue;
+      if (bytes[i] != e.out[i]) begin
+        first_bad = i;
+        break;
+      end
+    end
+    if (first_bad >= 0)
+      mismatch(e, $sformatf(
+               "byte %0d differs: seen %s expected %s",
+               first_bad,
+               sk_hex_bytes(
+                   bytes, first_bad, 16
+               ),
+               sk_hex_bytes(
+                   e.out, first_bad, 16
+               )
+               ));
+  endfunction
+
+  // Checks of the ESP frame that do not depend on the model
+  function void check_esp(sk_expect e, ref sk_bytes_t b);
+    sk_sa_ctx c;
+    int off;
+    int size;
+    bit v6;
+    bit [31:0] spi;
+    bit [31:0] seq_low;
+    longint unsigned iv;
+    bit [91:0] key;
+    bit [15:0] sum;
+    bit [31:0] udp_len;
+    if (!ctx.exists(e.sa)) return;
+    c = ctx[e.sa];
+    size = b.size();
+    v6 = (b[0][7:4] == 6);
+    off = v6 ? 40 : 20;
+    if (size < off + (c.udp() ? 8 : 0) + 36) begin
+      mismatch(e, "output too short for ESP");
+      return;
+    end
+
+    // Outer IP header
+    if (v6) begin
+      if ({b[4], b[5]} != 16'(size - 40)) mismatch(e, "IPv6 payload length wrong");
+      if (b[6] != (c.udp() ? 8'd17 : 8'd50)) mismatch(e, "IPv6 next header wrong");
+    end else begin
+      if ({b[2], b[3]} != 16'(size)) mismatch(e, "IPv4 total length wrong");
+      if (b[9] != (c.udp() ? 8'd17 : 8'd50)) mismatch(e, "IPv4 protocol wrong");
+      if (sk_csum(b, 0, 20, 0) != 16'hffff) mismatch(e, "IPv4 header checksum wrong");
+      if (c.tunnel()) begin
+        if ({b[4], b[5]} != ipv4_id)
+          mismatch(e, $sformatf("IPv4 identification %0d, expected %0d", {b[4], b[5]}, ipv4_id));
+        ipv4_id++;
+        if ((b[6] & 8'h3f) != 0 || b[7] != 0)
+          mismatch(e, "tunnel IPv4 header has a fragment offset");
+      end
+    end
+
+    check_fields(e, b, c, v6);
+
+    // UDP header
+    if (c.udp()) begin
+      if (b[off] != c.tpl[SK_TPL_UDP_SPORT] || b[off+1] != c.tpl[SK_TPL_UDP_SPORT+1] ||
+          b[off+2] != c.tpl[SK_TPL_UDP_DPORT] || b[off+3] != c.tpl[SK_TPL_UDP_DPORT+1])
+        mismatch(e, "UDP ports differ from the template");
+      if ({b[off+4], b[off+5]} != 16'(size - off)) mismatch(e, "UDP length wrong");
+      if (!v6 && {b[off+6], b[off+7]} != 0) mismatch(e, "UDP checksum over IPv4 not zero");
+      if (v6) begin
+        udp_len = size - off;
+        sum = sk_csum(b, 8, 32, udp_len[31:16] + udp_len[15:0] + 17);
+        sum = sk_csum(b, off, size - off, sum);
+        if (sum != 16'hffff || {b[off+6], b[off+7]} == 0)
+          mismatch(e, $sformatf(
+                   "UDP checksum over IPv6 wrong (field 0x%02h%02h)", b[off+6], b[off+7]));
+      end
+      off += 8;
+    end
+
+    // ESP header and IV
+    spi = {b[off], b[off+1], b[off+2], b[off+3]};
+    seq_low = {b[off+4], b[off+5], b[off+6], b[off+7]};
+    iv = 0;
+    for (int i = 0; i < 8; i++) iv = (iv << 8) | b[off+8+i];
+    if (spi != c.spi) mismatch(e, $sformatf("SPI 0x%08h, expected 0x%08h", spi, c.spi));
+    if (seq_low != iv[31:0]) mismatch(e, "ESP sequence differs from the IV");
+    if (iv != e.seq) mismatch(e, $sformatf("sequence %0d, model used %0d", iv, e.seq));
+    if (iv == 0) mismatch(e, "sequence number 0 sent");
+    if (!c.esn() && iv[63:32] != 0) mismatch(e, "sequence above 32 bits without ESN");
+
+    // No number twice for one SA, and no gap within one fetch history
+    key = {16'(epoch.exists(e.sa) ? epoch[e.sa] : 0), 12'(e.sa), iv};
+    if (seen_seq.exists(key))
+      sk_log::error($sformatf("invariant: SA %0d sent sequence %0d twice", e.sa, iv));
+    seen_seq[key] = 1;
+    if (check_contiguous && last_seq.exists(e.sa) && iv != last_seq[e.sa] + 1)
+      sk_log::error($sformatf("invariant: SA %0d sequence %0d follows %0d", e.sa, iv, last_seq[e.sa]
+                    ));
+    last_seq[e.sa] = iv;
+    if (!first_seq.exists(e.sa)) first_seq[e.sa] = iv;
+  endfunction
+
+  // Outer header fields that come from the inner packet or the template
+  function void check_fields(sk_expect e, ref sk_bytes_t b, input sk_sa_ctx c, input bit v6);
+    sk_bytes_t in;
+    bit [7:0] inner_tos;
+    bit [7:0] tos;
+    bit in_v6;
+    in = e.pkt.data;
+    in_v6 = (in[0][7:4] == 6);
+    inner_tos = in_v6 ? {in[0][3:0], in[1][7:4]} : in[1];
+    if (!c.tunnel()) begin
+      if (v6 != in_v6) mismatch(e, "transport output changed the IP version");
+      else if (v6) begin
+        if (b[0] != in[0] || b[1] != in[1] || b[2] != in[2] || b[3] != in[3] || b[7] != in[7])
+          mismatch(e, "transport IPv6 traffic class, flow label or hop limit changed");
+        for (int i = 8; i < 40; i++)
+        if (b[i] != in[i]) begin
+          mismatch(e, "transport IPv6 address changed");
+          break;
+        end
+      end else begin
+        if (b[1] != in[1] || b[4] != in[4] || b[5] != in[5] || b[6] != in[6] || b[7] != in[7] ||
+            b[8] != in[8])
+          mismatch(e, "transport IPv4 TOS, identification, flags or TTL changed");
+        for (int i = 12; i < 20; i++)
+        if (b[i] != in[i]) begin
+          mismatch(e, "transport IPv4 address changed");
+          break;
+        end
+      end
+      return;
+    end
+    if (v6 != c.outer_v6()) mismatch(e, "tunnel outer IP version differs from OUTER_V6");
+    tos = c.flag(SK_FLG_DSCP_SET) ?
+        {(v6 ? {c.tpl[0][3:0], c.tpl[1][7:6]} : c.tpl[1][7:2]), inner_tos[1:0]} : inner_tos;
+    if (v6) begin
+      if ({b[0][3:0], b[1][7:4]} != tos)
+        mismatch(e, $sformatf(
+                 "outer traffic class 0x%02h, expected 0x%02h", {b[0][3:0], b[1][7:4]}, tos));
+      if (b[0][7:4] != 6 || b[1][3:0] != c.tpl[1][3:0] || b[2] != c.tpl[2] || b[3] != c.tpl[3] ||
+          b[7] != c.tpl[7])
+        mismatch(e, "outer IPv6 flow label or hop limit differs from the template");
+      for (int i = 8; i < 40; i++)
+      if (b[i] != c.tpl[i]) begin
+        mismatch(e, "outer IPv6 address differs from the template");
+        break;
+      end
+    end else begin
+      if (b[1] != tos) mismatch(e, $sformatf("outer TOS 0x%02h, expected 0x%02h", b[1], tos));
+      if (b[0] != 8'h45 || b[6] != c.tpl[6] || b[7] != c.tpl[7] || b[8] != c.tpl[8])
+        mismatch(e, "outer IPv4 version, flags or TTL differs from the template");
+      for (int i = 12; i < 20; i++)
+      if (b[i] != c.tpl[i]) begin
+        mismatch(e, "outer IPv4 address differs from the template");
+        break;
+      end
+    end
+  endfunction
+
+  function void check_record(bit [63:0] word, longint unsigned cycle);
+    sk_expect e;
+    int ordinal;
+    ordinal = int'(word[39:24]);
+    if (word[9:0] != 0) sk_log::error($sformatf("record 0x%016h has bits 9:0 set", word));
+    if (!pending.exists(ordinal)) begin
+      sk_log::error($sformatf("record 0x%016h for ordinal %0d was not expected", word, ordinal));
+      return;
+    end
+    e = pending[ordinal];
+    if (!e.rec_due) begin
+      mismatch(e, $sformatf(
+               "unexpected record 0x%016h, expected a packet with status %0d", word, e.status));
+      e.pkt_due = 0;
+      complete(e);
+      return;
+    end
+    e.rec_due = 0;
+    if (e.out_last < cycle) e.out_last = cycle;
+    if (word != e.rec) mismatch(e, $sformatf("record 0x%016h, expected 0x%016h", word, e.rec));
+    if (e.rec[59:52] >= 8'h06)
+      check_order(rec_order.exists(e.sa) ? rec_order[e.sa] : null, e.sa, ordinal, "record");
+    complete(e);
+  endfunction
+
+  function void dump(sk_expect e, ref sk_bytes_t b);
+    $fwrite(dump_fd, "%0d %0d ", e.ordinal, e.sa);
+    for (int i = 0; i < 512; i++) $fwrite(dump_fd, "%02x", e.ctx_img[i]);
+    $fwrite(dump_fd, " ");
+    for (int i = 0; i < e.pkt.len(); i++) $fwrite(dump_fd, "%02x", e.pkt.data[i]);
+    $fwrite(dump_fd, " ");
+    for (int i = 0; i < b.size(); i++) $fwrite(dump_fd, "%02x", b[i]);
+    $fwrite(dump_fd, "\n");
+  endfunction
+
+  // Event words match on type, SA, and the fields each type defines
+  function bit event_match(bit [63:0] seen, bit [63:0] want);
+    bit [63:0] mask;
+    case (want[63:56])
+      SK_EVT_SOFT_EXPIRY, SK_EVT_HARD_EXPIRY: mask = 64'hff0f_ff00_00ff_ffff;
+      SK_EVT_SA_FAULT: mask = 64'hff0f_ff00_0000_0000;
+      default: mask = 64'hff0f_ffff_ffff_ffff;
+    endcase
+    return (seen & mask) == (want & mask);
+  endfunction
+
+  function bit take_event(bit [63:0] seen);
+    foreach (exp_events[i]) begin
+      if (event_match(seen, exp_events[i])) begin
+        exp_events.delete(i);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // Everything in flight is lost without a record
+  function void reset();
+    if (pending.size() > 0)
+      sk_log::info($sformatf("scoreboard: %0d packets lost in the reset", pending.size()));
+    pending.delete();
+    pkt_order.delete();
+    rec_order.delete();
+    last_seq.delete();
+    first_seq.delete();
+    exp_events.delete();
+    ipv4_id = 0;
+  endfunction
+
+  function void report_leftovers();
+    int shown;
+    shown = 0;
+    foreach (pending[ordinal]) begin
+      if (shown < 10)
+        sk_log::error($sformatf(
+                      "leftover: ordinal %0d SA %0d (%s) never got its %s",
+                      ordinal,
+                      pending[ordinal].sa,
+                      pending[ordinal].pkt.kind,
+                      pending[ordinal].pkt_due ? "packet" : "record"
+                      ));
+      else sk_log::errors++;
+      shown++;
+    end
+  endfunction
+endclass

@@ -1,0 +1,67 @@
+# Egress top-level testbench
+
+TB_DIR := dv/tb
+TB_BUILD := $(BUILD)/env
+TB_OBJ := $(TB_BUILD)/obj
+TB_BIN := $(TB_OBJ)/tb_egress
+TB_LOGS := $(TB_BUILD)/logs
+TB_DUT_F ?= $(EGRESS_F)
+TB_JOBS ?= 2
+MODEL_SRCS ?= $(wildcard dv/model/*.cc)
+
+TB_SVA ?= $(wildcard dv/sva/*_sva.sv)
+TB_SRCS := $(TB_SVA) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/sk_tb_pkg.sv $(TB_DIR)/tb_egress.sv
+TB_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh
+
+# Random initial state needs the unique X options at build time
+TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --top-module tb_egress \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	-Irtl/include -I$(TB_DIR) --x-assign unique --x-initial unique \
+	-CFLAGS "-O1 -std=c++17" -LDFLAGS -lcrypto
+
+# Regression list as test:seed
+TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 dr07:8 \
+	dr11:9 dr11:29 first_access:10 first_access:31 axi_err:11 regs:14 perf:12 perf_miss:13
+
+# Single run: make tb-run TEST=<name> SEED=<n> [TB_PLUSARGS=...]
+TEST ?= smoke
+SEED ?= 1
+TB_PLUSARGS ?=
+TB_LOG = $(TB_LOGS)/$(TEST)_$(SEED).log
+TB_DUMP = $(TB_LOGS)/$(TEST)_$(SEED).dump
+
+TB_ARGS_first_access := +verilator+rand+reset+2
+TB_ARGS_modes = +DUMP=$(TB_DUMP)
+TB_ARGS_dr04 = +DUMP=$(TB_DUMP)
+TB_ESP_CHECK := modes dr04
+
+.PHONY: tb-build tb-run test-top
+
+tb-build: $(TB_BIN)
+
+$(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(filter %.v %.sv,$(shell cat $(TB_DUT_F) 2>/dev/null))
+	@echo "tb-build: verilator on tb_egress"
+	mkdir -p $(TB_OBJ)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -o tb_egress -f $(TB_DUT_F) $(TB_SRCS) \
+		$(abspath $(MODEL_SRCS)) > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
+	@echo "tb-build: done"
+
+tb-run: $(TB_BIN)
+	@mkdir -p $(TB_LOGS)
+	@echo "tb-run: $(TEST) seed $(SEED)"
+	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(TB_ARGS_$(TEST)) \
+		$(TB_PLUSARGS) 2>&1 | tee $(TB_LOG)
+	@grep -q "^$(TEST): [0-9]* passed, 0 failed$$" $(TB_LOG)
+	@if echo " $(TB_ESP_CHECK) " | grep -q " $(TEST) "; then \
+		echo "tb-run: esp_check.py on $(TB_DUMP)"; \
+		$(PY) dv/scripts/esp_check.py $(TB_DUMP); \
+	fi
+
+test-top: $(TB_BIN)
+	@fail=0; for run in $(TB_RUNS); do \
+		$(MAKE) --no-print-directory tb-run TEST=$${run%%:*} SEED=$${run##*:} || fail=$$((fail + 1)); \
+	done; \
+	echo "test-top: $$(( $(words $(TB_RUNS)) - fail )) passed, $$fail failed"; \
+	test $$fail -eq 0
+
+TOP_TESTS += test-top
