@@ -181,8 +181,8 @@ packet from ``sk_buf`` and sends one stream item per job to ``sk_gcm``:
   followed by padding 1, 2, 3 and so on, the pad length and the next header,
   aligned to byte 0 and packed, so the text is ``text_len`` bytes;
 - exception: the packet unchanged;
-- drop: one beat with ``tkeep`` zero and ``tlast`` set, and the packet's
-  pages are freed with a discard request.
+- drop: one beat with ``tkeep`` and ``tdata`` zero and ``tlast`` set, and
+  the packet's pages are freed with a discard request.
 
 The stream to ``sk_gcm`` is ``frm_fe_tvalid``, ``gcm_fe_tready``,
 ``frm_fe_tdata``, ``frm_fe_tkeep``, ``frm_fe_tlast``, ``frm_fe_clear`` (this

@@ -495,7 +495,8 @@ current counts and flags. CBC SAs are fetched and leased like GCM SAs before
 their packets are dropped with reason 0x13. The cache never
 sends a number above the LEASE held in host memory. When fewer than 32,768
 numbers remain below the lease, the block writes LEASE + 65,536 ahead of
-need. A packet whose number would pass the lease waits. An egress line is written
+need. LEASE saturates at the largest number. A packet whose number would
+pass the lease waits. An egress line is written
 back on every eviction, even when no packet used it, because host memory
 holds CHECKED_OUT set from the lease write onwards.
 
@@ -557,7 +558,8 @@ Where requests meet
        goes first when they arrive together is free
    * - a fetch and a write of one SA
      - the read is issued only after the B response of every earlier write
-       of that SA
+       of that SA, including an eviction write-back decided in the same
+       lookup
    * - a lease write and an eviction of one SA
      - both are written, in the order issued, on AWID 0; the eviction comes
        last and leaves the exact number with CHECKED_OUT clear
@@ -648,6 +650,10 @@ Events are 64-bit words in a 64-entry queue.
    * - 23:0
      - info: command op for command done, 1 for sequence overflow, 0
        otherwise
+
+An SA-fault event carries tag, status and info zero. An uninstall whose
+write-back fails completes with status 0x04 and also raises an SA-fault
+event.
 
 When the queue is full, a new event is lost, ``EVT_LOST`` counts it and
 ``IRQ_STATUS.OVERFLOW`` is set, one cycle after the loss. Events raised in

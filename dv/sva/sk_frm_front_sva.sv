@@ -35,6 +35,7 @@ module sk_frm_front_sva (
 
   localparam [1:0] KIND_PROCESS = 2'd0;
   localparam [1:0] KIND_EXCEPTION = 2'd1;
+  localparam [1:0] KIND_DROP = 2'd2;
 
   // Hold request and stream while stalled
   a_rd_stable :
@@ -49,6 +50,11 @@ module sk_frm_front_sva (
       && $stable(
       {frm_fe_tdata, frm_fe_tkeep, frm_fe_tlast, frm_fe_clear, frm_fe_kind}
   ));
+
+  // Send null drop beats with no stale data
+  a_drop_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    frm_fe_tvalid && frm_fe_kind == KIND_DROP |-> frm_fe_tdata == 256'd0 && frm_fe_tkeep == 32'd0);
 
   // Bound the FIFOs
   a_jq_count :
