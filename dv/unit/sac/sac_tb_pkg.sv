@@ -1,0 +1,605 @@
+// SA cache testbench classes
+
+package sac_tb_pkg;
+
+  // Values from the interface specification
+  localparam logic [63:0] CTX_BASE = 64'h0000_0012_3400_0000;
+  localparam int KIND_PROCESS = 0;
+  localparam int KIND_EXCEPTION = 1;
+  localparam int KIND_DROP = 2;
+  localparam int RSN_CTX_INVALID = 8'h07;
+  localparam int RSN_NOT_INSTALLED = 8'h08;
+  localparam int RSN_SA_FAULTED = 8'h09;
+  localparam int RSN_SEQ_OVERFLOW = 8'h0A;
+  localparam int RSN_HARD_LIFETIME = 8'h0B;
+  localparam int RSN_CIPHER = 8'h13;
+  localparam int FLG_VALID = 0;
+  localparam int FLG_INGRESS = 1;
+  localparam int FLG_CBC = 2;
+  localparam int FLG_KEY256 = 3;
+  localparam int FLG_TUNNEL = 4;
+  localparam int FLG_OUTER_V6 = 5;
+  localparam int FLG_UDP = 6;
+  localparam int FLG_ESN = 7;
+  localparam int FLG_DSCP_SET = 8;
+  localparam int CMD_INSTALL = 1;
+  localparam int CMD_UNINSTALL = 2;
+  localparam int CMD_FLUSH = 4;
+
+  int errors;
+  int checks;
+
+  // Report a failed check
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= 30) $display("sac: ERROR at %0t: %s", $time, msg);
+  endfunction
+
+  function automatic void check(bit ok, string msg);
+    checks++;
+    if (!ok) fail(msg);
+  endfunction
+
+  // One SA context as the host writes it
+  class SaCtx;
+    bit [31:0] flags;
+    bit [31:0] spi;
+    bit [7:0] salt[4];
+    bit [63:0] limits[4];
+    bit [7:0] key[32];
+    bit [7:0] tpl[64];
+    bit [63:0] seq;
+    bit [63:0] lease;
+    bit [63:0] bytes;
+    bit [63:0] pkts;
+    bit [31:0] state;
+
+    function new(int sa);
+      flags = (1 << FLG_VALID) | (($urandom % 2) << FLG_KEY256) | (($urandom % 2) << FLG_TUNNEL) |
+          (($urandom % 2) << FLG_OUTER_V6) | (($urandom % 2) << FLG_UDP) |
+          (($urandom % 2) << FLG_ESN) | (($urandom % 2) << FLG_DSCP_SET);
+      spi = $urandom;
+      foreach (salt[i]) salt[i] = 8'($urandom);
+      foreach (limits[i]) limits[i] = 0;
+      foreach (key[i]) key[i] = 8'($urandom);
+      foreach (tpl[i]) tpl[i] = (i < 44) ? 8'($urandom) : 8'h00;
+      seq = 64'($urandom % 1000);
+      lease = 0;
+      bytes = 0;
+      pkts = 0;
+      state = 0;
+      if (sa < 0) flags = 0;
+    endfunction
+
+    // Serialize into sixteen 32-byte beats
+    function void to_beats(ref bit [255:0] beats[16]);
+      bit [7:0] b[512];
+      foreach (b[i]) b[i] = 0;
+      for (int i = 0; i < 4; i++) b[i] = flags[8*i+:8];
+      for (int i = 0; i < 4; i++) b[4+i] = spi[8*i+:8];
+      for (int i = 0; i < 4; i++) b[8+i] = salt[i];
+      for (int l = 0; l < 4; l++) for (int i = 0; i < 8; i++) b[16+8*l+i] = limits[l][8*i+:8];
+      for (int i = 0; i < 32; i++) b[64+i] = key[i];
+      for (int i = 0; i < 64; i++) b[128+i] = tpl[i];
+      for (int i = 0; i < 8; i++) b[192+i] = seq[8*i+:8];
+      for (int i = 0; i < 8; i++) b[200+i] = lease[8*i+:8];
+      for (int i = 0; i < 8; i++) b[208+i] = bytes[8*i+:8];
+      for (int i = 0; i < 8; i++) b[216+i] = pkts[8*i+:8];
+      for (int i = 0; i < 4; i++) b[224+i] = state[8*i+:8];
+      for (int k = 0; k < 16; k++) for (int i = 0; i < 32; i++) beats[k][8*i+:8] = b[32*k+i];
+    endfunction
+  endclass
+
+  // Host memory holding every context, with the state that B responses made visible
+  class HostMem;
+    bit [255:0] beat[int];
+    int lease_step;
+
+    function int index(bit [63:0] addr);
+      return int'((addr - CTX_BASE) >> 5);
+    endfunction
+
+    function void put_ctx(int sa, SaCtx ctx);
+      bit [255:0] beats[16];
+      ctx.to_beats(beats);
+      for (int k = 0; k < 16; k++) beat[sa*16+k] = beats[k];
+    endfunction
+
+    function bit [255:0] get(int idx);
+      if (beat.exists(idx)) return beat[idx];
+      return '0;
+    endfunction
+
+    function bit [63:0] mut_word(int sa, int offset);
+      bit [255:0] b;
+      b = get(sa * 16 + 6 + offset / 32);
+      return b[8*(offset%32)+:64];
+    endfunction
+
+    function bit [63:0] seq(int sa);
+      return mut_word(sa, 0);
+    endfunction
+    function bit [63:0] lease(int sa);
+      return mut_word(sa, 8);
+    endfunction
+    function bit [63:0] bytes(int sa);
+      return mut_word(sa, 16);
+    endfunction
+    function bit [63:0] pkts(int sa);
+      return mut_word(sa, 24);
+    endfunction
+    function bit [31:0] state(int sa);
+      return mut_word(sa, 32);
+    endfunction
+  endclass
+
+  // Expected outcome of one descriptor
+  class Pkt;
+    bit [7:0] handle;
+    bit [13:0] len;
+    bit [11:0] sa;
+    bit [15:0] ord;
+    bit v6;
+    bit [6:0] hlen;
+    bit [7:0] proto;
+    bit [7:0] tos;
+    bit [1:0] kind;
+    bit [7:0] rsn;
+    bit [1:0] exp_kind;
+    bit [7:0] exp_rsn;
+    bit loose;
+  endclass
+
+  // Reference of the cache-visible behaviour
+  class SacModel;
+    HostMem host;
+    SaCtx ctx[int];
+    bit installed[int];
+    bit faulted[int];
+    bit hard_done[int];
+    bit fail_read[int];
+    bit [63:0] true_seq[int];
+    bit [63:0] true_bytes[int];
+    bit [63:0] true_pkts[int];
+    bit seq_known[int];
+    bit [63:0] pred_seq[int];
+    bit [63:0] pred_pkts[int];
+    bit [63:0] pred_bytes[int];
+    bit seen[int][bit [63:0]];
+    bit [2175:0] rk_seen[int];
+    Pkt outstanding[int];
+    Pkt order_q[int][$];
+    int jobs;
+    int processed;
+    int dropped;
+    int soft_events;
+    int hard_events;
+    int fault_events;
+    int ecc_corrected;
+
+    function new(HostMem host);
+      this.host = host;
+    endfunction
+
+    // Host writes a context and installs it
+    function void set_ctx(int sa, SaCtx c);
+      ctx[sa] = c;
+      host.put_ctx(sa, c);
+      rk_seen.delete(sa);
+      seen.delete(sa);
+      resync(sa);
+    endfunction
+
+    // Restart the prediction from host memory
+    function void resync(int sa);
+      bit [63:0] start;
+      start = host.state(sa)[0] ? host.lease(sa) : host.seq(sa);
+      true_seq[sa] = start;
+      true_bytes[sa] = host.bytes(sa);
+      true_pkts[sa] = host.pkts(sa);
+      pred_seq[sa] = start;
+      pred_pkts[sa] = host.pkts(sa);
+      pred_bytes[sa] = host.bytes(sa);
+      hard_done[sa] = host.state(sa)[2];
+      seq_known[sa] = 1;
+    endfunction
+
+    // Predict a descriptor's job at the time it is sent
+    function void predict(Pkt p);
+      int sa = p.sa;
+      SaCtx c;
+      p.exp_kind = p.kind;
+      p.exp_rsn = p.rsn;
+      if (p.kind != KIND_PROCESS) return;
+      p.exp_kind = KIND_DROP;
+      if (!installed.exists(sa) || !installed[sa]) begin
+        p.exp_rsn = (faulted.exists(sa) && faulted[sa]) ? RSN_SA_FAULTED : RSN_NOT_INSTALLED;
+        return;
+      end
+      c = ctx[sa];
+      if (fail_read.exists(sa) && fail_read[sa]) begin
+        p.exp_rsn = RSN_SA_FAULTED;
+        installed[sa] = 0;
+        faulted[sa] = 1;
+        fail_read[sa] = 0;
+        return;
+      end
+      if (!c.flags[FLG_VALID] || c.flags[FLG_INGRESS]) begin
+        p.exp_rsn = RSN_CTX_INVALID;
+        return;
+      end
+      if (c.flags[FLG_CBC]) begin
+        p.exp_rsn = RSN_CIPHER;
+        return;
+      end
+      if ((c.limits[1] != 0 && pred_bytes[sa] >= c.limits[1]) ||
+          (c.limits[3] != 0 && pred_pkts[sa] >= c.limits[3])) begin
+        p.exp_rsn = RSN_HARD_LIFETIME;
+        return;
+      end
+      if (c.flags[FLG_ESN] ? (pred_seq[sa] == '1) : (pred_seq[sa] >= 64'hFFFF_FFFF)) begin
+        p.exp_rsn = RSN_SEQ_OVERFLOW;
+        return;
+      end
+      p.exp_kind = KIND_PROCESS;
+      p.exp_rsn = 0;
+      pred_seq[sa]++;
+      pred_pkts[sa]++;
+      pred_bytes[sa] += p.len;
+    endfunction
+
+    function void sent(Pkt p);
+      outstanding[p.handle] = p;
+      if (p.kind == KIND_PROCESS) order_q[p.sa].push_back(p);
+    endfunction
+
+    // Check one accepted job against its descriptor and the SA state
+    function void job(virtual sac_if vif);
+      Pkt p;
+      int sa;
+      SaCtx c;
+      bit [13:0] plain;
+      bit [1:0] pad;
+      bit [1919:0] rk_used;
+      jobs++;
+      if (!outstanding.exists(vif.job_handle)) begin
+        fail($sformatf("job for handle %0d that is not outstanding", vif.job_handle));
+        return;
+      end
+      p = outstanding[vif.job_handle];
+      outstanding.delete(vif.job_handle);
+      sa = p.sa;
+      check(vif.job_len == p.len && vif.job_sa == p.sa && vif.job_ord == p.ord &&
+                vif.job_v6 == p.v6 && vif.job_hlen == p.hlen && vif.job_tos == p.tos,
+            $sformatf("descriptor fields of handle %0d", p.handle));
+
+      // Per-SA order
+      if (p.kind == KIND_PROCESS) begin
+        if (order_q[sa].size() == 0 || order_q[sa][0] != p) begin
+          fail($sformatf("SA %0d: ordinal %0d out of order", sa, p.ord));
+          foreach (order_q[sa][i]) if (order_q[sa][i] == p) order_q[sa].delete(i);
+        end else begin
+          void'(order_q[sa].pop_front());
+        end
+      end
+
+      // Kind and reason
+      if (!p.loose) begin
+        check(vif.job_kind == p.exp_kind && vif.job_rsn == p.exp_rsn,
+              $sformatf("SA %0d ord %0d: kind %0d reason %02h, expected %0d %02h", sa, p.ord,
+                        vif.job_kind, vif.job_rsn, p.exp_kind, p.exp_rsn));
+      end
+      if (vif.job_kind != KIND_PROCESS) begin
+        dropped++;
+        return;
+      end
+      processed++;
+      c = ctx[sa];
+
+      // Numbering: unique always, contiguous while the SA has not lost state
+      check(!seen[sa].exists(vif.job_seq), $sformatf(
+            "SA %0d: number %0d sent twice", sa, vif.job_seq));
+      seen[sa][vif.job_seq] = 1;
+      if (seq_known[sa]) begin
+        check(vif.job_seq == true_seq[sa] + 1, $sformatf(
+              "SA %0d: number %0d, expected %0d", sa, vif.job_seq, true_seq[sa] + 1));
+      end else begin
+        check(vif.job_seq > true_seq[sa], $sformatf("SA %0d: number %0d went back", sa,
+                                                     vif.job_seq));
+      end
+      true_seq[sa] = vif.job_seq;
+      true_bytes[sa] += p.len;
+      true_pkts[sa]++;
+
+      // The lease in host memory covers the number
+      check(host.state(sa)[0] && host.lease(sa) >= vif.job_seq, $sformatf(
+            "SA %0d: number %0d not covered by lease %0d", sa, vif.job_seq, host.lease(sa)));
+
+      // Context fields
+      check(vif.job_spi == c.spi && vif.job_salt == {c.salt[0], c.salt[1], c.salt[2], c.salt[3]},
+            $sformatf("SA %0d: SPI or salt", sa));
+      check(vif.job_tunnel == c.flags[FLG_TUNNEL] && vif.job_outer_v6 == c.flags[FLG_OUTER_V6] &&
+                vif.job_udp == c.flags[FLG_UDP] && vif.job_esn == c.flags[FLG_ESN] &&
+                vif.job_dscp_set == c.flags[FLG_DSCP_SET] &&
+                vif.job_key256 == c.flags[FLG_KEY256], $sformatf("SA %0d: flags", sa));
+      for (int i = 0; i < 64; i++) begin
+        if (vif.job_tpl[8*i+:8] != c.tpl[i]) begin
+          fail($sformatf("SA %0d: template byte %0d", sa, i));
+          break;
+        end
+      end
+      for (int i = 0; i < 16; i++) begin
+        if (vif.job_rk[127-8*i-:8] != c.key[i] ||
+            (c.flags[FLG_KEY256] && vif.job_rk[255-8*i-:8] != c.key[16+i])) begin
+          fail($sformatf("SA %0d: round key 0 or 1 byte %0d", sa, i));
+          break;
+        end
+      end
+      // AES-128 uses round keys 0 to 10 only
+      rk_used = vif.job_rk;
+      if (!c.flags[FLG_KEY256]) rk_used[1919:1408] = '0;
+      if (!rk_seen.exists(sa)) begin
+        rk_seen[sa] = {rk_used, vif.job_h, vif.job_h2};
+      end else begin
+        check(rk_seen[sa] == {rk_used, vif.job_h, vif.job_h2}, $sformatf(
+              "SA %0d: round keys or hash keys changed", sa));
+      end
+
+      // Lengths and trailer
+      plain = c.flags[FLG_TUNNEL] ? p.len : p.len - p.hlen;
+      pad = 2'(2 - plain[1:0]);
+      check(vif.job_text_len == plain + pad + 2 && vif.job_pad_len == pad, $sformatf(
+            "SA %0d: text length %0d pad %0d", sa, vif.job_text_len, vif.job_pad_len));
+      check(vif.job_next_hdr == (c.flags[FLG_TUNNEL] ? (p.v6 ? 41 : 4) : p.proto), $sformatf(
+            "SA %0d: next header", sa));
+    endfunction
+
+    // Check a state write as host memory applies it
+    function void state_write(int sa, bit [511:0] mut);
+      bit [63:0] seq_w = mut[63:0];
+      bit [63:0] lease_w = mut[127:64];
+      bit [63:0] bytes_w = mut[191:128];
+      bit [63:0] pkts_w = mut[255:192];
+      bit [31:0] state_w = mut[287:256];
+      bit [63:0] start;
+      if (!ctx.exists(sa)) begin
+        fail($sformatf("state write to SA %0d that was never set up", sa));
+        return;
+      end
+      if (state_w[0]) begin
+        // Lease, first or renewed, never behind what memory holds
+        start = host.state(sa)[0] ? host.lease(sa) : host.seq(sa);
+        check(lease_w > host.lease(sa) || (seq_w == start && lease_w == start + host.lease_step),
+              $sformatf("SA %0d: lease %0d after %0d", sa, lease_w, host.lease(sa)));
+        if (host.state(sa)[0] && seq_w == host.lease(sa) && lease_w == seq_w + host.lease_step &&
+            seq_w > true_seq[sa]) begin
+          // A fill that started at the lease skips numbers
+          true_seq[sa] = seq_w;
+          true_pkts[sa] = pkts_w;
+          true_bytes[sa] = bytes_w;
+        end
+      end else if (seq_known[sa]) begin
+        check(seq_w == true_seq[sa] && pkts_w == true_pkts[sa] && bytes_w == true_bytes[sa],
+              $sformatf(
+              "SA %0d: write-back SEQ %0d PKTS %0d BYTES %0d, expected %0d %0d %0d", sa, seq_w,
+              pkts_w, bytes_w, true_seq[sa], true_pkts[sa], true_bytes[sa]));
+      end
+    endfunction
+  endclass
+
+  // AXI4 slave over host memory, with latency, reordering and error injection
+  class AxiMem;
+    virtual sac_if vif;
+    HostMem host;
+    SacModel model;
+    int lat_min;
+    int lat_max;
+    int b_max;
+    int cycle;
+    bit read_error[int];
+    bit write_error[int];
+    int pending_writes[int];
+    int reads;
+    int writes;
+
+    typedef struct {
+      int id;
+      int sa;
+      int idx;
+      int beats;
+      int sent;
+      int due;
+      bit err;
+    } rd_t;
+    typedef struct {
+      bit [63:0] addr;
+      int len;
+    } aw_t;
+    typedef struct {
+      int sa;
+      int idx;
+      bit [255:0] data[$];
+      int due;
+      bit err;
+    } wr_t;
+
+    rd_t rq[$];
+    aw_t awq[$];
+    bit [255:0] wbeats[$];
+    wr_t bq[$];
+    bit r_busy;
+    bit b_busy;
+
+    function new(virtual sac_if vif, HostMem host, SacModel model);
+      this.vif = vif;
+      this.host = host;
+      this.model = model;
+      lat_min = 20;
+      lat_max = 600;
+      b_max = 300;
+    endfunction
+
+    function int sa_of(bit [63:0] addr);
+      return int'((addr - CTX_BASE) >> 9);
+    endfunction
+
+    function void reset_bus();
+      vif.m_axi_awready <= 0;
+      vif.m_axi_wready <= 0;
+      vif.m_axi_arready <= 0;
+      vif.m_axi_rvalid <= 0;
+      vif.m_axi_bvalid <= 0;
+      vif.m_axi_rid <= 0;
+      vif.m_axi_rdata <= 0;
+      vif.m_axi_rresp <= 0;
+      vif.m_axi_rlast <= 0;
+      vif.m_axi_bid <= 0;
+      vif.m_axi_bresp <= 0;
+    endfunction
+
+    // The isolation bridge drops every response owed from before a reset
+    function void drop_all();
+      foreach (bq[i]) begin
+        if (!bq[i].err) begin
+          for (int k = 0; k < bq[i].data.size(); k++) host.beat[bq[i].idx+k] = bq[i].data[k];
+        end
+      end
+      rq.delete();
+      awq.delete();
+      wbeats.delete();
+      bq.delete();
+      pending_writes.delete();
+      r_busy = 0;
+      b_busy = 0;
+    endfunction
+
+    task run();
+      reset_bus();
+      forever begin
+        @(posedge vif.clk);
+        cycle++;
+        if (!vif.rst_n) begin
+          drop_all();
+          reset_bus();
+          continue;
+        end
+        step_ar();
+        step_r();
+        step_aw();
+        step_w();
+        step_b();
+      end
+    endtask
+
+    function void step_ar();
+      rd_t r;
+      if (vif.m_axi_arvalid && vif.m_axi_arready) begin
+        r.id = vif.m_axi_arid;
+        r.sa = sa_of(vif.m_axi_araddr);
+        r.idx = host.index(vif.m_axi_araddr);
+        r.beats = vif.m_axi_arlen + 1;
+        r.sent = 0;
+        r.due = cycle + lat_min + $urandom % (lat_max - lat_min + 1);
+        r.err = read_error.exists(r.sa) && read_error[r.sa];
+        if (r.err) read_error[r.sa] = 0;
+        reads++;
+        check(vif.m_axi_araddr[8:0] == 0 && vif.m_axi_arsize == 5 && vif.m_axi_arburst == 1,
+              "read address, size or burst");
+        check(!pending_writes.exists(r.sa) || pending_writes[r.sa] == 0, $sformatf(
+              "SA %0d: fill issued before the B of an earlier write", r.sa));
+        rq.push_back(r);
+      end
+      vif.m_axi_arready <= ($urandom % 4) != 0;
+    endfunction
+
+    function void step_r();
+      int pick[$];
+      int k;
+      bit seen_id[16];
+      if (r_busy && vif.m_axi_rready) begin
+        r_busy = 0;
+      end
+      if (r_busy) return;
+      vif.m_axi_rvalid <= 0;
+
+      // Oldest request of each ID that is due; any of them may go next
+      foreach (seen_id[i]) seen_id[i] = 0;
+      foreach (rq[i]) begin
+        if (!seen_id[rq[i].id]) begin
+          seen_id[rq[i].id] = 1;
+          if (rq[i].due <= cycle) pick.push_back(i);
+        end
+      end
+      if (pick.size() == 0 || ($urandom % 5) == 0) return;
+      k = pick[$urandom%pick.size()];
+      vif.m_axi_rvalid <= 1;
+      vif.m_axi_rid <= 4'(rq[k].id);
+      vif.m_axi_rdata <= host.get(rq[k].idx + rq[k].sent);
+      vif.m_axi_rresp <= (rq[k].err && rq[k].sent == 1) ? 2'b10 : 2'b00;
+      vif.m_axi_rlast <= (rq[k].sent == rq[k].beats - 1);
+      rq[k].sent++;
+      if (rq[k].sent == rq[k].beats) rq.delete(k);
+      r_busy = 1;
+    endfunction
+
+    function void step_aw();
+      aw_t a;
+      if (vif.m_axi_awvalid && vif.m_axi_awready) begin
+        a.addr = vif.m_axi_awaddr;
+        a.len = vif.m_axi_awlen + 1;
+        check(vif.m_axi_awid == 0 && vif.m_axi_awaddr[8:0] == 9'h0C0 && vif.m_axi_awlen == 1,
+              "write ID, offset or length");
+        awq.push_back(a);
+        pending_writes[sa_of(a.addr)]++;
+      end
+      vif.m_axi_awready <= ($urandom % 3) != 0;
+    endfunction
+
+    function void step_w();
+      wr_t w;
+      if (vif.m_axi_wvalid && vif.m_axi_wready) begin
+        wbeats.push_back(vif.m_axi_wdata);
+        check(vif.m_axi_wstrb == '1, "write strobes");
+      end
+      vif.m_axi_wready <= ($urandom % 3) != 0;
+
+      // Close a burst once its address and all its beats are here
+      if (awq.size() > 0 && wbeats.size() >= awq[0].len) begin
+        w.sa = sa_of(awq[0].addr);
+        w.idx = host.index(awq[0].addr);
+        for (int i = 0; i < awq[0].len; i++) w.data.push_back(wbeats.pop_front());
+        w.due = cycle + 2 + $urandom % b_max;
+        if (bq.size() > 0 && bq[$].due > w.due) w.due = bq[$].due;
+        w.err = write_error.exists(w.sa) && write_error[w.sa];
+        if (w.err) write_error[w.sa] = 0;
+        void'(awq.pop_front());
+        bq.push_back(w);
+      end
+    endfunction
+
+    function void step_b();
+      wr_t w;
+      bit [511:0] mut;
+      if (b_busy && vif.m_axi_bready) begin
+        b_busy = 0;
+        w = bq.pop_front();
+        pending_writes[w.sa]--;
+        writes++;
+        if (!w.err) begin
+          mut = {w.data[1], w.data[0]};
+          model.state_write(w.sa, mut);
+          for (int i = 0; i < w.data.size(); i++) host.beat[w.idx+i] = w.data[i];
+        end
+      end
+      if (b_busy) return;
+      vif.m_axi_bvalid <= 0;
+      if (bq.size() > 0 && bq[0].due <= cycle) begin
+        vif.m_axi_bvalid <= 1;
+        vif.m_axi_bid <= 0;
+        vif.m_axi_bresp <= bq[0].err ? 2'b10 : 2'b00;
+        b_busy = 1;
+      end
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,653 @@
+// SA cache unit testbench
+
+module tb_sac;
+
+  import sac_tb_pkg::*;
+
+  localparam logic [63:0] STEP = 64'd64;
+  localparam logic [63:0] LOW = 64'd32;
+
+  logic clk;
+
+  sac_if vif (.clk(clk));
+
+  HostMem host;
+  SacModel model;
+  AxiMem axi;
+  Pkt send_q[$];
+  bit handle_busy[256];
+  int ready_pct;
+  int gap_pct;
+  bit [15:0] next_ord;
+  int passed_tests;
+  int failed_tests;
+  int sac_events;
+  int seq_soft;
+  int seq_hard;
+  int seq_hard_info;
+  int ecc_count;
+  bit [7:0] cmd_tag;
+  bit [7:0] last_status;
+  bit cmd_done_seen;
+  longint unsigned cycles;
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  sk_sac #(
+      .DIRECTION (0),
+      .LEASE_STEP(STEP),
+      .LEASE_LOW (LOW)
+  ) u_dut (
+      .clk                (clk),
+      .rst_n              (vif.rst_n),
+      .frm_dsc_valid      (vif.frm_dsc_valid),
+      .sac_dsc_ready      (vif.sac_dsc_ready),
+      .frm_dsc_handle     (vif.frm_dsc_handle),
+      .frm_dsc_len        (vif.frm_dsc_len),
+      .frm_dsc_sa         (vif.frm_dsc_sa),
+      .frm_dsc_ord        (vif.frm_dsc_ord),
+      .frm_dsc_v6         (vif.frm_dsc_v6),
+      .frm_dsc_hlen       (vif.frm_dsc_hlen),
+      .frm_dsc_proto      (vif.frm_dsc_proto),
+      .frm_dsc_tos        (vif.frm_dsc_tos),
+      .frm_dsc_kind       (vif.frm_dsc_kind),
+      .frm_dsc_rsn        (vif.frm_dsc_rsn),
+      .sac_job_valid      (vif.sac_job_valid),
+      .sac_job_ready      (vif.sac_job_ready),
+      .job_kind           (vif.job_kind),
+      .job_rsn            (vif.job_rsn),
+      .job_handle         (vif.job_handle),
+      .job_len            (vif.job_len),
+      .job_text_len       (vif.job_text_len),
+      .job_pad_len        (vif.job_pad_len),
+      .job_next_hdr       (vif.job_next_hdr),
+      .job_v6             (vif.job_v6),
+      .job_hlen           (vif.job_hlen),
+      .job_tos            (vif.job_tos),
+      .job_sa             (vif.job_sa),
+      .job_ord            (vif.job_ord),
+      .job_tunnel         (vif.job_tunnel),
+      .job_outer_v6       (vif.job_outer_v6),
+      .job_udp            (vif.job_udp),
+      .job_esn            (vif.job_esn),
+      .job_dscp_set       (vif.job_dscp_set),
+      .job_spi            (vif.job_spi),
+      .job_seq            (vif.job_seq),
+      .job_tpl            (vif.job_tpl),
+      .job_key256         (vif.job_key256),
+      .job_rk             (vif.job_rk),
+      .job_h              (vif.job_h),
+      .job_h2             (vif.job_h2),
+      .job_salt           (vif.job_salt),
+      .m_axi_awid         (vif.m_axi_awid),
+      .m_axi_awaddr       (vif.m_axi_awaddr),
+      .m_axi_awlen        (vif.m_axi_awlen),
+      .m_axi_awsize       (vif.m_axi_awsize),
+      .m_axi_awburst      (vif.m_axi_awburst),
+      .m_axi_awvalid      (vif.m_axi_awvalid),
+      .m_axi_awready      (vif.m_axi_awready),
+      .m_axi_wdata        (vif.m_axi_wdata),
+      .m_axi_wstrb        (vif.m_axi_wstrb),
+      .m_axi_wlast        (vif.m_axi_wlast),
+      .m_axi_wvalid       (vif.m_axi_wvalid),
+      .m_axi_wready       (vif.m_axi_wready),
+      .m_axi_bid          (vif.m_axi_bid),
+      .m_axi_bresp        (vif.m_axi_bresp),
+      .m_axi_bvalid       (vif.m_axi_bvalid),
+      .m_axi_bready       (vif.m_axi_bready),
+      .m_axi_arid         (vif.m_axi_arid),
+      .m_axi_araddr       (vif.m_axi_araddr),
+      .m_axi_arlen        (vif.m_axi_arlen),
+      .m_axi_arsize       (vif.m_axi_arsize),
+      .m_axi_arburst      (vif.m_axi_arburst),
+      .m_axi_arvalid      (vif.m_axi_arvalid),
+      .m_axi_arready      (vif.m_axi_arready),
+      .m_axi_rid          (vif.m_axi_rid),
+      .m_axi_rdata        (vif.m_axi_rdata),
+      .m_axi_rresp        (vif.m_axi_rresp),
+      .m_axi_rlast        (vif.m_axi_rlast),
+      .m_axi_rvalid       (vif.m_axi_rvalid),
+      .m_axi_rready       (vif.m_axi_rready),
+      .evt_ctx_base       (vif.evt_ctx_base),
+      .evt_cmd_valid      (vif.evt_cmd_valid),
+      .sac_cmd_ready      (vif.sac_cmd_ready),
+      .evt_cmd_op         (vif.evt_cmd_op),
+      .evt_cmd_sa         (vif.evt_cmd_sa),
+      .evt_cmd_tag        (vif.evt_cmd_tag),
+      .sac_cmd_done       (vif.sac_cmd_done),
+      .sac_cmd_done_tag   (vif.sac_cmd_done_tag),
+      .sac_cmd_done_status(vif.sac_cmd_done_status),
+      .sac_cmd_done_op    (vif.sac_cmd_done_op),
+      .sac_cmd_done_sa    (vif.sac_cmd_done_sa),
+      .sac_evt_valid      (vif.sac_evt_valid),
+      .sac_evt_data       (vif.sac_evt_data),
+      .seq_evt_valid      (vif.seq_evt_valid),
+      .seq_evt_data       (vif.seq_evt_data),
+      .sac_ecc_corr       (vif.sac_ecc_corr)
+  );
+
+  // Descriptor driver
+  initial begin
+    Pkt p;
+    vif.frm_dsc_valid = 0;
+    forever begin
+      @(posedge clk);
+      if (vif.frm_dsc_valid && vif.sac_dsc_ready) begin
+        void'(send_q.pop_front());
+        vif.frm_dsc_valid <= 0;
+      end
+      if (!vif.rst_n) begin
+        vif.frm_dsc_valid <= 0;
+      end else if ((!vif.frm_dsc_valid || vif.sac_dsc_ready) && send_q.size() > 0 &&
+                   ($urandom % 100) >= gap_pct) begin
+        p = send_q[0];
+        vif.frm_dsc_valid <= 1;
+        vif.frm_dsc_handle <= p.handle;
+        vif.frm_dsc_len <= p.len;
+        vif.frm_dsc_sa <= p.sa;
+        vif.frm_dsc_ord <= p.ord;
+        vif.frm_dsc_v6 <= p.v6;
+        vif.frm_dsc_hlen <= p.hlen;
+        vif.frm_dsc_proto <= p.proto;
+        vif.frm_dsc_tos <= p.tos;
+        vif.frm_dsc_kind <= p.kind;
+        vif.frm_dsc_rsn <= p.rsn;
+      end
+    end
+  end
+
+  // Job sink and monitor
+  initial begin
+    vif.sac_job_ready = 0;
+    forever begin
+      @(posedge clk);
+      cycles++;
+      if (vif.rst_n && vif.sac_job_valid && vif.sac_job_ready) begin
+        handle_busy[vif.job_handle] = 0;
+        model.job(vif);
+      end
+      vif.sac_job_ready <= vif.rst_n && (($urandom % 100) < ready_pct);
+    end
+  end
+
+  // Event monitor
+  initial begin
+    forever begin
+      @(posedge clk);
+      if (vif.rst_n) begin
+        if (vif.sac_evt_valid) begin
+          sac_events++;
+          check(vif.sac_evt_data[63:56] == 8'h03, "SA event type");
+        end
+        if (vif.seq_evt_valid) begin
+          if (vif.seq_evt_data[63:56] == 8'h01) seq_soft++;
+          if (vif.seq_evt_data[63:56] == 8'h02) begin
+            seq_hard++;
+            seq_hard_info += int'(vif.seq_evt_data[23:0]);
+          end
+        end
+        ecc_count += int'(vif.sac_ecc_corr);
+        if (vif.sac_cmd_done) begin
+          cmd_done_seen = 1;
+          last_status = vif.sac_cmd_done_status;
+          check(vif.sac_cmd_done_tag == cmd_tag, "command tag");
+        end
+      end
+    end
+  end
+
+  // Queue one descriptor
+  task automatic send(int sa, int kind = KIND_PROCESS, int rsn = 0, bit loose = 0);
+    Pkt p = new();
+    int h;
+    do begin
+      h = $urandom % 256;
+      if (handle_busy[h]) @(posedge clk);
+    end while (handle_busy[h]);
+    handle_busy[h] = 1;
+    p.handle = 8'(h);
+    p.sa = 12'(sa);
+    p.v6 = $urandom % 2;
+    p.hlen = p.v6 ? 40 : 20;
+    p.len = 14'(p.hlen + 8 + $urandom % 1500);
+    p.ord = next_ord++;
+    p.proto = 8'($urandom);
+    p.tos = 8'($urandom);
+    p.kind = 2'(kind);
+    p.rsn = 8'(rsn);
+    p.loose = loose;
+    model.predict(p);
+    model.sent(p);
+    send_q.push_back(p);
+  endtask
+
+  // Print the cache control state after a stall
+  task automatic show_state();
+    $display("sac: lookup phase %0d, replay phase %0d line %0d, replay queue %0d",
+             u_dut.u_ctl.lk_phase, u_dut.u_ctl.rp_phase, u_dut.u_ctl.rp_line,
+             u_dut.u_ctl.rq_count);
+    $display("sac: snapshots pending %0d, fill valid %0d ready %0d, fill done valid %0d",
+             u_dut.u_ctl.snap_pending, u_dut.ctl_fill_valid, u_dut.mem_fill_ready,
+             u_dut.mem_fd_valid);
+    $display("sac: lookup queue valid %0d, sequence ready %0d, write valid %0d ready %0d",
+             u_dut.u_ctl.lq_valid, u_dut.seq_sq_ready, u_dut.ctl_wr_valid, u_dut.mem_wr_ready);
+    for (int l = 0; l < 256; l++) begin
+      if (u_dut.u_ctl.ln_valid[l] && (u_dut.u_ctl.ln_state[l] != 0 || u_dut.u_ctl.ln_pcnt[l] != 0 ||
+                                      u_dut.u_ctl.ln_dcnt[l] != 0 || u_dut.u_ctl.ln_wr_busy[l]))
+        $display("sac: line %0d tag %0d state %0d dcnt %0d pcnt %0d busy %0d bad %0d", l,
+                 u_dut.u_ctl.ln_tag[l], u_dut.u_ctl.ln_state[l], u_dut.u_ctl.ln_dcnt[l],
+                 u_dut.u_ctl.ln_pcnt[l], u_dut.u_ctl.ln_wr_busy[l], u_dut.u_ctl.ln_bad[l]);
+    end
+  endtask
+
+  // Wait until every descriptor has its job
+  task automatic drain(string name);
+    int guard = 0;
+    while ((send_q.size() > 0 || model.outstanding.size() > 0) && guard < 400000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 400000, $sformatf("%s: %0d descriptors never produced a job", name,
+                                    model.outstanding.size()));
+    if (guard >= 400000) show_state();
+    repeat (20) @(posedge clk);
+  endtask
+
+  // Run one command and return its status
+  task automatic command(int op, int sa, output bit [7:0] status);
+    int guard = 0;
+    cmd_tag++;
+    cmd_done_seen = 0;
+    while (!vif.sac_cmd_ready) @(posedge clk);
+    vif.evt_cmd_valid <= 1;
+    vif.evt_cmd_op <= 4'(op);
+    vif.evt_cmd_sa <= 12'(sa);
+    vif.evt_cmd_tag <= cmd_tag;
+    @(posedge clk);
+    while (!vif.sac_cmd_ready) @(posedge clk);
+    vif.evt_cmd_valid <= 0;
+    while (!cmd_done_seen && guard < 100000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(cmd_done_seen, $sformatf("command %0d on SA %0d never completed", op, sa));
+    status = last_status;
+    if (op == CMD_INSTALL) begin
+      model.installed[sa] = 1;
+      model.faulted[sa] = 0;
+      model.resync(sa);
+    end else if (op == CMD_UNINSTALL) begin
+      model.installed[sa] = 0;
+    end
+  endtask
+
+  task automatic install(int sa, SaCtx c = null);
+    bit [7:0] status;
+    if (c == null) c = new(sa);
+    model.set_ctx(sa, c);
+    command(CMD_INSTALL, sa, status);
+    check(status == 0, $sformatf("install of SA %0d status %02h", sa, status));
+  endtask
+
+  // Record a test result
+  task automatic finish_test(string name, int errors_before);
+    if (errors == errors_before) begin
+      passed_tests++;
+      $display("sac: %s passed (%0d jobs so far)", name, model.jobs);
+    end else begin
+      failed_tests++;
+      $display("sac: %s FAILED with %0d errors", name, errors - errors_before);
+    end
+  endtask
+
+  // Find the line that caches an SA
+  function automatic int line_of(int sa);
+    for (int w = 0; w < 4; w++) begin
+      int line = (sa % 64) * 4 + w;
+      if (u_dut.u_ctl.ln_valid[line] && u_dut.u_ctl.ln_tag[line] == 6'(sa / 64)) return line;
+    end
+    return -1;
+  endfunction
+
+  // Tests
+  task automatic test_hits();
+    int e = errors;
+    $display("sac: hits and misses on 16 SAs");
+    for (int sa = 0; sa < 16; sa++) install(100 + sa);
+    for (int i = 0; i < 1500; i++) send(100 + $urandom % 16);
+    drain("hits");
+    finish_test("hits", e);
+  endtask
+
+  task automatic test_evict();
+    int e = errors;
+    $display("sac: eviction with 48 SAs on 4 sets");
+    for (int k = 0; k < 12; k++) for (int s = 0; s < 4; s++) install(1024 + 64 * k + s);
+    for (int i = 0; i < 2500; i++) send(1024 + 64 * ($urandom % 12) + $urandom % 4);
+    drain("evict");
+    finish_test("evict", e);
+  endtask
+
+  task automatic test_kinds();
+    int e = errors;
+    SaCtx c;
+    $display("sac: parser kinds, uninstalled, invalid, ingress and CBC contexts");
+    c = new(200);
+    c.flags[FLG_VALID] = 0;
+    install(200, c);
+    c = new(201);
+    c.flags[FLG_INGRESS] = 1;
+    install(201, c);
+    c = new(202);
+    c.flags[FLG_CBC] = 1;
+    install(202, c);
+    install(203);
+    for (int i = 0; i < 400; i++) begin
+      case ($urandom % 6)
+        0: send(200);
+        1: send(201);
+        2: send(202);
+        3: send(203);
+        4: send(300 + $urandom % 8);
+        default: send(203, 1 + $urandom % 2, 1 + $urandom % 5);
+      endcase
+    end
+    drain("kinds");
+    finish_test("kinds", e);
+  endtask
+
+  task automatic test_lifetime();
+    int e = errors;
+    SaCtx c;
+    int soft0 = seq_soft;
+    int hard0 = seq_hard;
+    int info0 = seq_hard_info;
+    $display("sac: lifetimes and sequence overflow");
+    c = new(400);
+    c.limits[2] = 3;
+    c.limits[3] = 5;
+    install(400, c);
+    c = new(401);
+    c.flags[FLG_ESN] = 0;
+    c.seq = 64'hFFFF_FFF0;
+    install(401, c);
+    c = new(402);
+    c.flags[FLG_ESN] = 1;
+    c.seq = 64'hFFFF_FFF0;
+    install(402, c);
+    c = new(403);
+    c.limits[0] = 3000;
+    c.limits[1] = 6000;
+    install(403, c);
+    for (int i = 0; i < 120; i++) send(400 + $urandom % 4);
+    drain("lifetime");
+    check(seq_soft - soft0 == 2, $sformatf("soft events %0d, expected 2", seq_soft - soft0));
+    check(seq_hard - hard0 == 3, $sformatf("hard events %0d, expected 3", seq_hard - hard0));
+    check(seq_hard_info - info0 == 1, "one hard event for overflow");
+    finish_test("lifetime", e);
+  endtask
+
+  task automatic test_fill_error();
+    int e = errors;
+    int ev0 = sac_events;
+    $display("sac: SLVERR on a fill faults the SA, install recovers it");
+    install(500);
+    axi.read_error[500] = 1;
+    model.fail_read[500] = 1;
+    for (int i = 0; i < 40; i++) send(500);
+    drain("fill error");
+    check(sac_events - ev0 == 1, $sformatf("fault events %0d, expected 1", sac_events - ev0));
+    install(500, model.ctx[500]);
+    for (int i = 0; i < 40; i++) send(500);
+    drain("fill error recovery");
+    finish_test("fill_error", e);
+  endtask
+
+  task automatic test_uninstall();
+    int e = errors;
+    bit [7:0] status;
+    int ev0;
+    $display("sac: uninstall writes back, install resumes");
+    install(600);
+    for (int i = 0; i < 100; i++) send(600);
+    drain("uninstall traffic");
+    command(CMD_UNINSTALL, 600, status);
+    check(status == 0, $sformatf("uninstall status %02h", status));
+    repeat (700) @(posedge clk);
+    check(host.state(600)[0] == 0 && host.seq(600) == model.true_seq[600],
+          "uninstall left the exact number with CHECKED_OUT clear");
+    for (int i = 0; i < 20; i++) send(600);
+    drain("uninstalled traffic");
+    command(CMD_INSTALL, 600, status);
+    for (int i = 0; i < 100; i++) send(600);
+    drain("reinstalled traffic");
+
+    // A failed write-back faults the SA and the next fill starts at the lease
+    $display("sac: SLVERR on an uninstall write-back");
+    ev0 = sac_events;
+    repeat (400) @(posedge clk);
+    axi.write_error[600] = 1;
+    command(CMD_UNINSTALL, 600, status);
+    check(status == 8'h04, $sformatf("failed write-back status %02h", status));
+    check(sac_events - ev0 == 1, "one fault event for the failed write-back");
+    command(CMD_INSTALL, 600, status);
+    check(host.state(600)[0] == 1, "the failed write-back left the SA checked out");
+    for (int i = 0; i < 100; i++) send(600);
+    drain("after failed write-back");
+
+    // Unsupported operations
+    command(CMD_FLUSH, 600, status);
+    check(status == 8'h01, "flush is unsupported");
+    finish_test("uninstall", e);
+  endtask
+
+  task automatic test_ecc();
+    int e = errors;
+    int ev0;
+    int line;
+    int e0 = ecc_count;
+    logic [30*72-1:0] key_row;
+    $display("sac: corrected and uncorrectable context errors");
+    install(700);
+    for (int i = 0; i < 10; i++) send(700);
+    drain("ecc warm");
+    line = line_of(700);
+    check(line >= 0, "SA 700 is cached");
+    if (line >= 0) begin
+      key_row = u_dut.u_ctl.u_dispatch.u_key_ram.mem[line];
+      u_dut.u_ctl.u_dispatch.u_key_ram.mem[line][5] ^= 1'b1;
+      u_dut.u_ctl.u_dispatch.u_tpl_ram.mem[line][100] ^= 1'b1;
+      for (int i = 0; i < 10; i++) send(700);
+      drain("ecc corrected");
+      check(ecc_count > e0, "corrected errors are counted");
+      check(u_dut.u_ctl.u_dispatch.u_key_ram.mem[line] == key_row, "corrected row scrubbed");
+
+      // A corrected sequence word keeps the numbering exact
+      e0 = ecc_count;
+      u_dut.u_seq.u_state_ram.mem[line][70] ^= 1'b1;
+      for (int i = 0; i < 10; i++) send(700);
+      drain("ecc sequence word");
+      check(ecc_count > e0, "corrected sequence word is counted");
+      ev0 = sac_events;
+      u_dut.u_ctl.u_dispatch.u_prm_ram.mem[line][3] ^= 1'b1;
+      u_dut.u_ctl.u_dispatch.u_prm_ram.mem[line][9] ^= 1'b1;
+      for (int i = 0; i < 10; i++) send(700, KIND_PROCESS, 0, 1);
+      model.installed[700] = 0;
+      model.faulted[700] = 1;
+      drain("ecc uncorrectable");
+      check(sac_events - ev0 == 1, "one fault event for the double-bit error");
+      for (int i = 0; i < 5; i++) send(700);
+      drain("ecc faulted");
+    end
+    finish_test("ecc", e);
+  endtask
+
+  task automatic test_renew_error();
+    int e = errors;
+    int ev0;
+    bit [7:0] status;
+    $display("sac: SLVERR on a lease renewal faults the SA");
+    install(1000);
+    for (int i = 0; i < 100; i++) send(1000);
+    drain("renewal warm");
+    ev0 = sac_events;
+    axi.write_error[1000] = 1;
+    for (int i = 0; i < 100; i++) send(1000, KIND_PROCESS, 0, 1);
+    drain("renewal error");
+    check(sac_events - ev0 == 1, $sformatf("fault events %0d, expected 1", sac_events - ev0));
+    check(host.state(1000)[0] == 1, "the SA stays checked out");
+    model.installed[1000] = 0;
+    model.faulted[1000] = 1;
+    for (int i = 0; i < 10; i++) send(1000);
+    drain("renewal faulted");
+    command(CMD_INSTALL, 1000, status);
+    for (int i = 0; i < 100; i++) send(1000);
+    drain("renewal recovered");
+    finish_test("renew_error", e);
+  endtask
+
+  task automatic test_rate();
+    int e = errors;
+    longint unsigned first;
+    int jobs0;
+    real per_job;
+    $display("sac: dispatch rate on cached SAs");
+    for (int sa = 0; sa < 8; sa++) install(900 + sa);
+    for (int i = 0; i < 64; i++) send(900 + i % 8);
+    drain("rate warm");
+    // Quick write responses, so the small test lease never holds dispatch
+    axi.b_max = 20;
+    jobs0 = model.jobs;
+    first = cycles;
+    for (int i = 0; i < 600; i++) send(900 + $urandom % 8);
+    drain("rate");
+    per_job = real'(cycles - first - 20) / real'(model.jobs - jobs0);
+    $display("sac: %0.2f cycles per job", per_job);
+    check(per_job <= 2.2, "one job every two cycles");
+    axi.b_max = 300;
+    finish_test("rate", e);
+  endtask
+
+  task automatic test_cmd_traffic();
+    int e = errors;
+    bit [7:0] status;
+    bit done = 0;
+    $display("sac: uninstall and install under traffic");
+    for (int sa = 0; sa < 8; sa++) install(1900 + sa);
+    fork
+      begin
+        for (int i = 0; i < 1500; i++) begin
+          int sa = 1900 + $urandom % 8;
+          send(sa, KIND_PROCESS, 0, sa == 1901);
+          if ($urandom % 4 == 0) @(posedge clk);
+        end
+        done = 1;
+      end
+      begin
+        repeat (300) @(posedge clk);
+        while (!done) begin
+          command(CMD_UNINSTALL, 1901, status);
+          check(status == 0, "uninstall under traffic");
+          repeat ($urandom % 300) @(posedge clk);
+          command(CMD_INSTALL, 1901, status);
+          check(status == 0, "install under traffic");
+          repeat ($urandom % 300) @(posedge clk);
+        end
+      end
+    join
+    drain("commands under traffic");
+    finish_test("cmd_traffic", e);
+  endtask
+
+  task automatic test_reset();
+    int e = errors;
+    $display("sac: reset in mid-traffic");
+    for (int sa = 0; sa < 8; sa++) install(800 + sa);
+    for (int i = 0; i < 300; i++) send(800 + $urandom % 8);
+    repeat (400) @(posedge clk);
+    vif.rst_n <= 0;
+    repeat (3) @(posedge clk);
+    send_q.delete();
+    model.outstanding.delete();
+    foreach (handle_busy[i]) handle_busy[i] = 0;
+    model.order_q.delete();
+    foreach (model.installed[i]) model.installed[i] = 0;
+    foreach (model.faulted[i]) model.faulted[i] = 0;
+    foreach (model.seq_known[i]) model.seq_known[i] = 0;
+    vif.rst_n <= 1;
+    @(posedge clk);
+    check(!vif.sac_job_valid && !vif.m_axi_arvalid && !vif.m_axi_awvalid, "quiet after reset");
+    for (int i = 0; i < 10; i++) send(800);
+    drain("uninstalled after reset");
+    for (int sa = 0; sa < 8; sa++) begin
+      bit [7:0] status;
+      command(CMD_INSTALL, 800 + sa, status);
+      model.seq_known[800+sa] = 0;
+    end
+    for (int i = 0; i < 300; i++) send(800 + $urandom % 8);
+    drain("after reset");
+    finish_test("reset", e);
+  endtask
+
+  // Main sequence
+  initial begin
+    host = new();
+    host.lease_step = int'(STEP);
+    model = new(host);
+    axi = new(vif, host, model);
+    ready_pct = 80;
+    gap_pct = 20;
+    vif.rst_n = 1;
+    vif.evt_ctx_base = CTX_BASE;
+    vif.evt_cmd_valid = 0;
+    vif.evt_cmd_op = 0;
+    vif.evt_cmd_sa = 0;
+    vif.evt_cmd_tag = 0;
+    fork
+      axi.run();
+    join_none
+
+    // Give the reset a falling edge, since the checkers start from one
+    #1 vif.rst_n = 0;
+    repeat (5) @(posedge clk);
+    vif.rst_n <= 1;
+    @(posedge clk);
+
+    test_hits();
+    test_evict();
+    test_kinds();
+    test_lifetime();
+    test_fill_error();
+    test_uninstall();
+    test_renew_error();
+    ready_pct = 100;
+    gap_pct = 0;
+    test_evict();
+    test_rate();
+    ready_pct = 70;
+    gap_pct = 10;
+    test_cmd_traffic();
+    ready_pct = 60;
+    test_ecc();
+    test_reset();
+
+    $display("sac: %0d jobs, %0d processed, %0d dropped, %0d reads, %0d writes, %0d checks",
+             model.jobs, model.processed, model.dropped, axi.reads, axi.writes, checks);
+    if (errors != 0 && failed_tests == 0) failed_tests = 1;
+    $display("sac: %0d passed, %0d failed", passed_tests, failed_tests);
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #50_000_000;
+    $display("sac: watchdog expired");
+    $display("sac: %0d passed, %0d failed", passed_tests, failed_tests + 1);
+    $finish;
+  end
+
+endmodule

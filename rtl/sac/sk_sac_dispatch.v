@@ -1,0 +1,529 @@
+// SA cache dispatch
+
+module sk_sac_dispatch #(
+    parameter DIRECTION = 0,
+    parameter DSC_W     = 84
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Replayed descriptor
+    input  wire             rp_valid,
+    output wire             dsp_rp_take,
+    input  wire             rp_cache,
+    input  wire             rp_bad,
+    input  wire [      7:0] rp_line,
+    input  wire [DSC_W-1:0] rp_desc,
+
+    // Lookup result
+    input  wire             lq_valid,
+    output wire             dsp_lq_take,
+    input  wire             lq_cache,
+    input  wire             lq_bad,
+    input  wire [      7:0] lq_line,
+    input  wire [DSC_W-1:0] lq_desc,
+
+    // Snapshot request
+    input  wire        sn_valid,
+    output wire        dsp_sn_take,
+    input  wire [ 7:0] sn_line,
+    input  wire [11:0] sn_sa,
+
+    // Fill done
+    input  wire          mem_fd_valid,
+    output wire          dsp_fd_take,
+    input  wire [   7:0] mem_fd_line,
+    input  wire [  11:0] mem_fd_sa,
+    input  wire          mem_fd_good,
+    input  wire [  31:0] mem_fd_flags,
+    input  wire [  31:0] mem_fd_spi,
+    input  wire [  31:0] mem_fd_salt,
+    input  wire [ 255:0] mem_fd_limits,
+    input  wire [1919:0] mem_fd_rk,
+    input  wire [ 511:0] mem_fd_hk,
+    input  wire [ 511:0] mem_fd_tpl,
+    input  wire [ 511:0] mem_fd_mut,
+
+    // Sequence unit
+    output wire         ctl_sq_valid,
+    input  wire         seq_sq_ready,
+    output wire [  1:0] ctl_sq_op,
+    output wire [  7:0] ctl_sq_line,
+    output wire [ 11:0] ctl_sq_sa,
+    output wire [ 13:0] ctl_sq_len,
+    output wire [511:0] ctl_sq_mut,
+    output wire         ctl_sq_skip_s3,
+    output wire         ctl_sq_esn_s3,
+    output wire [255:0] ctl_sq_lim_s3,
+    output wire [  7:0] ctl_sq_qline,
+    input  wire         seq_sq_blocked,
+    input  wire         seq_res_valid,
+    input  wire         seq_res_skip,
+    input  wire         seq_res_drop,
+    input  wire [  7:0] seq_res_rsn,
+    input  wire         seq_res_fault,
+    input  wire [ 63:0] seq_res_seq,
+
+    // Job out
+    output wire          sac_job_valid,
+    input  wire          sac_job_ready,
+    output wire [   1:0] job_kind,
+    output wire [   7:0] job_rsn,
+    output wire [   7:0] job_handle,
+    output wire [  13:0] job_len,
+    output wire [  13:0] job_text_len,
+    output wire [   7:0] job_pad_len,
+    output wire [   7:0] job_next_hdr,
+    output wire          job_v6,
+    output wire [   6:0] job_hlen,
+    output wire [   7:0] job_tos,
+    output wire [  11:0] job_sa,
+    output wire [  15:0] job_ord,
+    output wire          job_tunnel,
+    output wire          job_outer_v6,
+    output wire          job_udp,
+    output wire          job_esn,
+    output wire          job_dscp_set,
+    output wire [  31:0] job_spi,
+    output wire [  63:0] job_seq,
+    output wire [ 511:0] job_tpl,
+    output wire          job_key256,
+    output wire [1919:0] job_rk,
+    output wire [ 127:0] job_h,
+    output wire [ 127:0] job_h2,
+    output wire [  31:0] job_salt,
+
+    // Line release, fault and ECC reports
+    output wire        dsp_rel_valid,
+    output wire [ 7:0] dsp_rel_line,
+    output reg         dsp_flt_valid,
+    output reg  [11:0] dsp_flt_sa,
+    output reg  [ 7:0] dsp_flt_line,
+    output reg         dsp_ecc_corr
+);
+
+  `include "sk_defs.vh"
+  `include "sk_sac_defs.vh"
+
+  localparam KEY_W = SAC_KEY_WORDS * 64;
+  localparam HK_W = SAC_HK_WORDS * 64;
+  localparam PRM_W = SAC_PRM_WORDS * 64;
+  localparam TPL_W = SAC_TPL_WORDS * 64;
+  localparam KEY_ROW = SAC_KEY_WORDS * SAC_ECC_W;
+  localparam HK_ROW = SAC_HK_WORDS * SAC_ECC_W;
+  localparam PRM_ROW = SAC_PRM_WORDS * SAC_ECC_W;
+  localparam TPL_ROW = SAC_TPL_WORDS * SAC_ECC_W;
+  localparam ALL_WORDS = SAC_KEY_WORDS + SAC_HK_WORDS + SAC_PRM_WORDS + SAC_TPL_WORDS;
+  localparam ALL_W = ALL_WORDS * 64;
+  localparam ALL_ROW = ALL_WORDS * SAC_ECC_W;
+  localparam CREDITS = 4;
+
+  // Packed job word
+  localparam JW_SMALL = 2 + 8 + 8 + 14 + 14 + 8 + 8 + 1 + 7 + 8 + 12 + 16 + 5 + 32 + 64 + 32 + 1;
+  localparam JOB_W = 1 + SK_LINE_W + JW_SMALL + 512 + 1920 + 256;
+
+  // Admission state
+  reg                  run_q;
+  reg                  slot_busy;
+  reg  [          2:0] credit_used;
+
+  // Pipeline registers
+  reg  [          5:1] v_d;
+  reg  [          5:1] rd_d;
+  reg  [          5:1] cache_d;
+  reg                  bad_d1;
+  reg                  bad_d2;
+  reg                  bad_d3;
+  reg                  bad_d4;
+  reg                  bad_d5;
+  reg  [SK_LINE_W-1:0] line_d1;
+  reg  [SK_LINE_W-1:0] line_d2;
+  reg  [SK_LINE_W-1:0] line_d3;
+  reg  [SK_LINE_W-1:0] line_d4;
+  reg  [SK_LINE_W-1:0] line_d5;
+  reg  [SAC_DSC_W-1:0] desc_d1;
+  reg  [SAC_DSC_W-1:0] desc_d2;
+  reg  [SAC_DSC_W-1:0] desc_d3;
+  reg  [SAC_DSC_W-1:0] desc_d4;
+  reg  [SAC_DSC_W-1:0] desc_d5;
+  reg  [  ALL_ROW-1:0] row_d2;
+  reg  [    ALL_W-1:0] ctx_d3;
+  reg  [          3:0] corr_d3;
+  reg                  unc_d3;
+  reg  [    ALL_W-1:0] ctx_d4;
+  reg                  unc_d4;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The limits and the upper hash-key half are used up by stage 3.
+  reg  [    ALL_W-1:0] ctx_d5;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg                  unc_d5;
+  reg  [ SK_LEN_W-1:0] plain_d5;
+  reg  [          7:0] nh_d5;
+
+  // RAM ports
+  wire                 ram_en;
+  wire                 ram_we;
+  wire [SK_LINE_W-1:0] ram_addr;
+  wire [    ALL_W-1:0] ram_plain;
+  wire [  ALL_ROW-1:0] ram_wdata;
+  wire [  ALL_ROW-1:0] ram_rdata;
+  wire [    ALL_W-1:0] fill_plain;
+  wire [          3:0] scrub_ram;
+  wire                 scrub_now;
+
+  // Decode
+  wire [    ALL_W-1:0] dec_data;
+  wire [ALL_WORDS-1:0] dec_corr;
+  wire [ALL_WORDS-1:0] dec_unc;
+  wire [          3:0] dec_ram_corr;
+
+  // Admission
+  wire                 can_admit;
+  wire                 credit_ok;
+  wire                 fd_go;
+  wire                 sn_go;
+  wire                 rp_go;
+  wire                 lq_go;
+  wire                 pick_rp;
+  wire                 take_job;
+  wire                 pick_cache;
+  wire                 pick_bad;
+  wire [SK_LINE_W-1:0] pick_line;
+  wire [SAC_DSC_W-1:0] pick_desc;
+  wire                 pick_read;
+
+  // Context fields at stage 3
+  wire [         31:0] flags_d3;
+  wire                 skip_d3;
+
+  // Final job fields
+  wire [         31:0] flags_d5;
+  wire [          1:0] kind_d5;
+  wire [          7:0] rsn_d5;
+  wire [          1:0] pad_d5;
+  wire [ SK_LEN_W-1:0] text_d5;
+  wire                 fault_d5;
+  wire                 dsc_process_d5;
+  wire [    JOB_W-1:0] job_in;
+  wire [    JOB_W-1:0] job_out;
+  wire                 job_push;
+  wire                 job_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                 job_in_ready;
+  wire [          2:0] job_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                 out_cache;
+  wire [SK_LINE_W-1:0] out_line;
+
+  // Admit one request every other cycle, and never while a scrub holds the RAMs
+  assign can_admit = run_q & ~slot_busy & ~scrub_now;
+  assign credit_ok = (credit_used < CREDITS[2:0]);
+
+  assign fd_go = can_admit & mem_fd_valid & (~mem_fd_good | seq_sq_ready);
+  assign sn_go = can_admit & ~mem_fd_valid & sn_valid & seq_sq_ready;
+
+  // A blocked replay holds the lookup results behind it
+  assign ctl_sq_qline = rp_valid ? rp_line : lq_line;
+  assign rp_go = can_admit & ~mem_fd_valid & ~sn_valid & rp_valid & credit_ok &
+      (~rp_cache | rp_bad | (seq_sq_ready & ~seq_sq_blocked));
+  assign lq_go = can_admit & ~mem_fd_valid & ~sn_valid & ~rp_valid & lq_valid & credit_ok &
+      (~lq_cache | lq_bad | (seq_sq_ready & ~seq_sq_blocked));
+
+  assign dsp_fd_take = fd_go;
+  assign dsp_sn_take = sn_go;
+  assign dsp_rp_take = rp_go;
+  assign dsp_lq_take = lq_go;
+
+  assign pick_rp = rp_valid;
+  assign take_job = rp_go | lq_go;
+  assign pick_cache = pick_rp ? rp_cache : lq_cache;
+  assign pick_bad = pick_rp ? rp_bad : lq_bad;
+  assign pick_line = pick_rp ? rp_line : lq_line;
+  assign pick_desc = pick_rp ? rp_desc : lq_desc;
+  assign pick_read = take_job & pick_cache & ~pick_bad;
+
+  // Sequence operation
+  assign ctl_sq_valid = (fd_go & mem_fd_good) | sn_go | pick_read;
+  assign ctl_sq_op = fd_go ? SEQ_OP_FILL : (sn_go ? SEQ_OP_SNAP : SEQ_OP_PKT);
+  assign ctl_sq_line = fd_go ? mem_fd_line : (sn_go ? sn_line : pick_line);
+  assign ctl_sq_sa = fd_go ? mem_fd_sa : (sn_go ? sn_sa : pick_desc[SAC_DSC_SA_LSB+:SK_SA_W]);
+  assign ctl_sq_len = pick_desc[SAC_DSC_LEN_LSB+:SK_LEN_W];
+  assign ctl_sq_mut = mem_fd_mut;
+
+  // Context RAM port, shared by scrub, fill and dispatch reads
+  assign fill_plain = {
+    mem_fd_tpl, mem_fd_limits, 32'd0, mem_fd_salt, mem_fd_spi, mem_fd_flags, mem_fd_hk, mem_fd_rk
+  };
+  assign ram_plain = scrub_now ? ctx_d3 : fill_plain;
+  assign ram_en = scrub_now | (fd_go & mem_fd_good) | pick_read;
+  assign ram_we = scrub_now | fd_go;
+  assign ram_addr = scrub_now ? line_d3 : (fd_go ? mem_fd_line : pick_line);
+
+  // Encode, store and decode every 64-bit word
+  genvar gw;
+  generate
+    for (gw = 0; gw < ALL_WORDS; gw = gw + 1) begin : g_word
+      sk_secded_enc u_enc (
+          .data(ram_plain[64*gw+:64]),
+          .code(ram_wdata[SAC_ECC_W*gw+:SAC_ECC_W])
+      );
+
+      sk_secded_dec u_dec (
+          .code         (row_d2[SAC_ECC_W*gw+:SAC_ECC_W]),
+          .data         (dec_data[64*gw+:64]),
+          .corrected    (dec_corr[gw]),
+          .uncorrectable(dec_unc[gw])
+      );
+    end
+  endgenerate
+
+  assign dec_ram_corr = {
+    |dec_corr[ALL_WORDS-1-:SAC_TPL_WORDS],
+    |dec_corr[SAC_KEY_WORDS+SAC_HK_WORDS+:SAC_PRM_WORDS],
+    |dec_corr[SAC_KEY_WORDS+:SAC_HK_WORDS],
+    |dec_corr[0+:SAC_KEY_WORDS]
+  };
+
+  // Key RAM
+  sk_ram_sp #(
+      .DEPTH (SK_LINES),
+      .WIDTH (KEY_ROW),
+      .ADDR_W(SK_LINE_W)
+  ) u_key_ram (
+      .clk  (clk),
+      .en   (ram_en & (~scrub_now | scrub_ram[0])),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata[0+:KEY_ROW]),
+      .rdata(ram_rdata[0+:KEY_ROW])
+  );
+
+  // Hash-key RAM
+  sk_ram_sp #(
+      .DEPTH (SK_LINES),
+      .WIDTH (HK_ROW),
+      .ADDR_W(SK_LINE_W)
+  ) u_hk_ram (
+      .clk  (clk),
+      .en   (ram_en & (~scrub_now | scrub_ram[1])),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata[KEY_ROW+:HK_ROW]),
+      .rdata(ram_rdata[KEY_ROW+:HK_ROW])
+  );
+
+  // Parameter RAM
+  sk_ram_sp #(
+      .DEPTH (SK_LINES),
+      .WIDTH (PRM_ROW),
+      .ADDR_W(SK_LINE_W)
+  ) u_prm_ram (
+      .clk  (clk),
+      .en   (ram_en & (~scrub_now | scrub_ram[2])),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata[KEY_ROW+HK_ROW+:PRM_ROW]),
+      .rdata(ram_rdata[KEY_ROW+HK_ROW+:PRM_ROW])
+  );
+
+  // Template RAM
+  sk_ram_sp #(
+      .DEPTH (SK_LINES),
+      .WIDTH (TPL_ROW),
+      .ADDR_W(SK_LINE_W)
+  ) u_tpl_ram (
+      .clk  (clk),
+      .en   (ram_en & (~scrub_now | scrub_ram[3])),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata[KEY_ROW+HK_ROW+PRM_ROW+:TPL_ROW]),
+      .rdata(ram_rdata[KEY_ROW+HK_ROW+PRM_ROW+:TPL_ROW])
+  );
+
+  // Scrub a corrected row when the packet that found it reaches stage 3
+  assign scrub_ram = (v_d[3] & rd_d[3] & ~unc_d3) ? corr_d3 : 4'd0;
+  assign scrub_now = |scrub_ram;
+
+  // Stage 3 facts for the sequence unit
+  assign flags_d3 = ctx_d3[KEY_W+HK_W+SAC_PRM_FLAGS_LSB+:32];
+  assign skip_d3 = unc_d3 | flags_d3[SK_FLG_CBC];
+  assign ctl_sq_skip_s3 = skip_d3;
+  assign ctl_sq_esn_s3 = flags_d3[SK_FLG_ESN];
+  assign ctl_sq_lim_s3 = ctx_d3[KEY_W+HK_W+SAC_PRM_LIMITS_LSB+:256];
+
+  // Pipeline data
+  always @(posedge clk) begin
+    line_d1 <= pick_line;
+    desc_d1 <= pick_desc;
+    bad_d1  <= pick_bad;
+
+    line_d2 <= line_d1;
+    desc_d2 <= desc_d1;
+    bad_d2  <= bad_d1;
+    row_d2  <= ram_rdata;
+
+    line_d3 <= line_d2;
+    desc_d3 <= desc_d2;
+    bad_d3  <= bad_d2;
+    ctx_d3  <= dec_data;
+    corr_d3 <= dec_ram_corr;
+    unc_d3  <= rd_d[2] & (|dec_unc);
+
+    line_d4 <= line_d3;
+    desc_d4 <= desc_d3;
+    bad_d4  <= bad_d3;
+    ctx_d4  <= ctx_d3;
+    unc_d4  <= unc_d3;
+
+    line_d5 <= line_d4;
+    desc_d5 <= desc_d4;
+    bad_d5  <= bad_d4;
+    ctx_d5  <= ctx_d4;
+    unc_d5  <= unc_d4;
+
+    // Payload length and trailer next header
+    if (ctx_d4[KEY_W+HK_W+SK_FLG_TUNNEL]) begin
+      plain_d5 <= desc_d4[SAC_DSC_LEN_LSB+:SK_LEN_W];
+      nh_d5 <= desc_d4[SAC_DSC_V6_BIT] ? 8'd41 : 8'd4;
+    end else begin
+      plain_d5 <= desc_d4[SAC_DSC_LEN_LSB+:SK_LEN_W] - {7'd0, desc_d4[SAC_DSC_HLEN_LSB+:7]};
+      nh_d5 <= desc_d4[SAC_DSC_PROTO_LSB+:8];
+    end
+  end
+
+  // Stage 5, the verdict
+  assign flags_d5 = ctx_d5[KEY_W+HK_W+SAC_PRM_FLAGS_LSB+:32];
+  assign dsc_process_d5 = (desc_d5[SAC_DSC_KIND_LSB+:2] == SK_KIND_PROCESS);
+  assign fault_d5 = v_d[5] & rd_d[5] & (unc_d5 | (seq_res_valid & seq_res_fault));
+  assign pad_d5 = 2'd2 - plain_d5[1:0];
+  assign text_d5 = plain_d5 + {12'd0, pad_d5} + 14'd2;
+
+  assign kind_d5 = (!cache_d[5]) ? desc_d5[SAC_DSC_KIND_LSB+:2] :
+      (bad_d5 | fault_d5 | flags_d5[SK_FLG_CBC] | seq_res_drop) ? SK_KIND_DROP :
+      SK_KIND_PROCESS;
+  assign rsn_d5 = (!cache_d[5]) ? desc_d5[SAC_DSC_RSN_LSB+:8] :
+      (bad_d5 | fault_d5) ? SK_RSN_SA_FAULTED :
+      flags_d5[SK_FLG_CBC] ? SK_RSN_CIPHER :
+      seq_res_drop ? seq_res_rsn : SK_RSN_NONE;
+
+  assign job_in = {
+    cache_d[5],
+    line_d5,
+    kind_d5,
+    rsn_d5,
+    desc_d5[SAC_DSC_HANDLE_LSB+:8],
+    desc_d5[SAC_DSC_LEN_LSB+:SK_LEN_W],
+    text_d5,
+    {6'd0, pad_d5},
+    nh_d5,
+    desc_d5[SAC_DSC_V6_BIT],
+    desc_d5[SAC_DSC_HLEN_LSB+:7],
+    desc_d5[SAC_DSC_TOS_LSB+:8],
+    desc_d5[SAC_DSC_SA_LSB+:SK_SA_W],
+    desc_d5[SAC_DSC_ORD_LSB+:SK_ORD_W],
+    flags_d5[SK_FLG_TUNNEL],
+    flags_d5[SK_FLG_OUTER_V6],
+    flags_d5[SK_FLG_UDP],
+    flags_d5[SK_FLG_ESN],
+    flags_d5[SK_FLG_DSCP_SET],
+    ctx_d5[KEY_W+HK_W+SAC_PRM_SPI_LSB+:32],
+    seq_res_seq & {64{seq_res_valid}},
+    ctx_d5[KEY_W+HK_W+SAC_PRM_SALT_LSB+:32],
+    flags_d5[SK_FLG_KEY256],
+    ctx_d5[KEY_W+HK_W+PRM_W+:TPL_W],
+    ctx_d5[0+:KEY_W],
+    ctx_d5[KEY_W+:256]
+  };
+
+  assign job_push = v_d[5];
+
+  // Job queue, sized by the admission credit
+  sk_fifo #(
+      .WIDTH(JOB_W),
+      .DEPTH(CREDITS),
+      .CNT_W(3)
+  ) u_job_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (job_in_ready),
+      .in_data  (job_in),
+      .out_valid(sac_job_valid),
+      .out_ready(sac_job_ready),
+      .out_data (job_out),
+      .count    (job_count)
+  );
+
+  assign {
+    out_cache,
+    out_line,
+    job_kind,
+    job_rsn,
+    job_handle,
+    job_len,
+    job_text_len,
+    job_pad_len,
+    job_next_hdr,
+    job_v6,
+    job_hlen,
+    job_tos,
+    job_sa,
+    job_ord,
+    job_tunnel,
+    job_outer_v6,
+    job_udp,
+    job_esn,
+    job_dscp_set,
+    job_spi,
+    job_seq,
+    job_salt,
+    job_key256,
+    job_tpl,
+    job_rk,
+    job_h2,
+    job_h
+  } = job_out;
+
+  assign job_pop = sac_job_valid & sac_job_ready;
+
+  // In egress a job carries its keys, template and number, so the packet needs
+  // nothing more from its line once the job is taken, and the line is released here.
+  assign dsp_rel_valid = job_pop & out_cache;
+  assign dsp_rel_line = out_line;
+
+  // Control state
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+      slot_busy <= 1'b0;
+      credit_used <= 3'd0;
+      v_d <= 5'd0;
+      rd_d <= 5'd0;
+      cache_d <= 5'd0;
+      dsp_flt_valid <= 1'b0;
+      dsp_flt_sa <= {SK_SA_W{1'b0}};
+      dsp_flt_line <= {SK_LINE_W{1'b0}};
+      dsp_ecc_corr <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+      slot_busy <= fd_go | sn_go | take_job;
+      credit_used <= credit_used + {2'd0, take_job} - {2'd0, job_pop};
+      v_d <= {v_d[4:1], take_job};
+      rd_d <= {rd_d[4:1], pick_read};
+      cache_d <= {cache_d[4:1], take_job & pick_cache};
+
+      // Report a fault once, when the packet takes its verdict
+      dsp_flt_valid <= fault_d5 & ~bad_d5;
+      dsp_flt_sa <= desc_d5[SAC_DSC_SA_LSB+:SK_SA_W];
+      dsp_flt_line <= line_d5;
+      dsp_ecc_corr <= v_d[3] & rd_d[3] & (|corr_d3);
+    end
+  end
+
+  // Unused in the egress build
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_ok;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_ok = seq_res_skip | dsc_process_d5 | (DIRECTION != 0) | (|mem_fd_hk[511:256]);
+
+endmodule
