@@ -54,7 +54,8 @@ draw() {
     printf '# Deliberate test bugs: each row plants one fault in a copy of the RTL, never in the product.\n' > "$table"
     printf 'id\tunit\tfile\tline\tclass\ttest\told\tnew\n' >> "$table"
   fi
-  next=$(grep -c '^m[0-9]' "$table")
+  next=$(grep -o '^m[0-9]*' "$table" | tr -d m | sort -n | tail -1)
+  next=$((10#${next:-0}))
 
   # List candidate lines of logic
   local cand
