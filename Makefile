@@ -1,0 +1,69 @@
+# Skive-IPsec build, lint and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+JOBS ?= 4
+PY ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(abspath $(BUILD)/venv/bin/python),python3)
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+EGRESS_F := rtl/egress.f
+LINT_VLT := rtl/lint/waivers.vlt
+
+UNIT_TESTS :=
+
+-include $(wildcard dv/unit/*/unit.mk)
+-include dv/model/model.mk
+-include dv/tb/tb.mk
+-include syn/synth.mk
+
+.PHONY: help lint lint-verilator lint-slang test test-units elab model mutants venv
+
+help:
+	@echo "targets: lint test elab model mutants synth venv"
+
+# Python packages for the checks
+venv: $(BUILD)/venv/.done
+
+$(BUILD)/venv/.done:
+	mkdir -p $(BUILD)
+	/usr/bin/python3 -m venv $(BUILD)/venv
+	$(BUILD)/venv/bin/pip install --quiet scapy==2.8.0 cryptography
+	touch $@
+
+# Lint every shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	@echo "lint: verilator -Wall on sk_egress_top"
+	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(EGRESS_F) --top-module sk_egress_top
+	@echo "lint: verilator clean"
+
+lint-slang:
+	@echo "lint: slang on sk_egress_top"
+	$(SLANG) --quiet --top sk_egress_top -f $(EGRESS_F)
+	@echo "lint: slang clean"
+
+# Elaborate in Yosys and reject latches, loops and bad drivers
+elab:
+	@echo "elab: yosys on sk_egress_top"
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/egress.log -s syn/elab_egress.ys
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+
+test: test-units $(TOP_TESTS)
+	@echo "test: all suites passed"
+
+test-units: $(UNIT_TESTS)
+
+# Murphi models of the SA cache protocol
+model:
+	bash model/run.sh $(BUILD)/model
+
+# Planted-fault runs
+mutants:
+	bash scripts/mutants.sh run $(BUILD)/mutants
