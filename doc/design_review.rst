@@ -75,7 +75,9 @@ not exist yet says so.
      - high
      - Sequence lease with a checked-out flag. Faulted lines are discarded
        without a write-back. Install drops a cached copy without a write-back.
-     - ``axi_err`` and ``make model``
+     - ``axi_err`` (SLVERR on a fetch and a lease write, DECERR on an
+       eviction write-back, then install and traffic), ``test-sac``
+       (renew_error, uninstall, ecc) and ``make model``
    * - DR-09
      - Ingress. An uncorrectable error on a clean line refetches it while
        commits are in flight, and the refetch overwrites their window bits.
@@ -153,10 +155,13 @@ not exist yet says so.
      - medium
      - An egress line is dirty from its lease write on, so every eviction
        writes the exact number and clears the flag.
-     - ``make model`` (``sa_messages``), ``dr07`` checks contiguous numbers
+     - ``make model`` (``sa_messages``). ``dr07`` and ``test-sac`` (evict)
+       check contiguous numbers across refills. A directed eviction with no
+       packet sent since the fetch is not written yet.
    * - M-2
      - A lease response returns for a line that was evicted and refilled for
        another SA, and updates the wrong lease.
      - medium
      - A line with a lease write in flight is never a victim.
      - ``make model`` (``sa_messages`` flags an unexpected lease response)
+       and the victim assertion of the ``sk_sac_ctl`` checker
