@@ -273,6 +273,10 @@ that the job needs, and no receiver's ready depends on its valid.
      - 32
      - gcm
      - salt, first nonce byte in ``[31:24]``
+   * - ``job_esn``
+     - 1
+     - gcm, back
+     - 64-bit numbers in the AAD
 
 The padded length is ``text_len = L + pad + 2``, rounded up to a multiple of
 4, where ``L`` is the input length in tunnel mode and the input length less
@@ -290,6 +294,12 @@ The key job starts the keystream generator. It generates ``E(K, J0)`` and
 into the keystream FIFO. The data side pairs each process item of the front
 stream, in order, with the next packet of keystream. Exception and drop items
 pass through unchanged, as do clear beats.
+
+``job_text_len`` is at least 4. A process item is its clear beats, then
+exactly ``ceil(text_len/32)`` text beats with ``tlast`` on the last. Text
+bytes past ``text_len`` are cleared from ``tkeep`` and zeroed. At most 16
+packets are between key-job acceptance and tag delivery, and the keystream
+costs ``ceil((ceil(text_len/16) + 1) / 2)`` cycles per packet.
 
 The output stream to the back editor is ``gcm_be_tvalid``, ``frm_be_tready``,
 ``gcm_be_tdata``, ``gcm_be_tkeep``, ``gcm_be_tlast``, ``gcm_be_clear`` and
@@ -342,6 +352,15 @@ sequence state RAM.
    * - write done (pulse)
      - ``mem_wd_valid``, ``mem_wd_line``, ``mem_wd_sa``, ``mem_wd_kind``,
        ``mem_wd_err``
+
+``sk_sac_ctl`` talks to ``sk_seq`` over its own channels: a sequence
+operation per dispatched packet, the result five stages later, the state
+write at fill, lease renewals and write-back snapshots. ``sk_seq`` forms
+every mutable-part image, so ``ctl_wr_mut`` comes from it. Egress lines have
+no dirty bit. Every eviction writes back, because host memory holds the SA
+checked out from the lease write on. A line with a lease write in flight is
+never a victim. A fill waits until every snapshot taken before it has been
+issued as a write.
 
 ``sk_sac_mem`` writes with AWID 0 only and keeps the write order. It reads
 with ARID equal to the fill slot. ``ctx_base`` comes from ``sk_evt``.
