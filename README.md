@@ -69,10 +69,65 @@ checks.
 
 ## Measured results
 
-Figures are filled in from the runs named in the table.
+Throughput is Rb = 8N·F/M at F = 450 MHz, where M is the number of cycles
+per packet at `m_axis_pkt` from the first to the last output beat of a
+stream. The traffic is AES-GCM-256, IPv6 tunnel mode, 64 cached SAs and no
+backpressure. Streams of 16, 32, 64 and 128 packets gave the same M.
+
+| Figure | Target | Measured | Measured by |
+|---|---|---|---|
+| N = 1,500 bytes, 128-packet stream | at least 100 Gb/s | 108.0 Gb/s (M = 50.00) | `make test` (`perf`) |
+| N = 240 bytes, 128-packet stream | at least 80 Gb/s | 86.4 Gb/s (M = 10.00) | `make test` (`perf`) |
+| N = 64 bytes, 128-packet stream | M at most 5 | M = 5.00 (46.1 Gb/s) | `make test` (`perf`) |
+| N = 1,500 bytes, 10% misses, 500-cycle memory | at least 90 Gb/s for cached SAs | 97.4 Gb/s (M = 55.44) | `make test` (`perf_miss`) |
+| CBC with HMAC at 1,500 bytes | at least 24 Gb/s | not built | |
+| Resume after an uncorrectable error on a clean line | fill latency plus 64 cycles | not built (the SA faults) | |
+| Clock | 450 MHz in ASAP7 | not yet measured | `make synth` |
+
+| Model | States | Time | Result | Measured by |
+|---|---|---|---|---|
+| `sa_messages` (2 SAs, 2 lines, one reset, one write error) | 4.7 million | 93 s | no error | `make model` |
+| `sa_pipeline` (2 SAs, 1 line, window of 2) | 0.65 million | 32 s | no error | `make model` |
 
 ## Known issues
 
-- The ingress build, `sk_lkp` and the AES-CBC with HMAC-SHA-256-128 pool are
-  not built. CBC SAs drop with reason 0x13.
-- Invalidate, flush and the SA table commands answer with status 0x01.
+Features not built yet:
+
+- The ingress build, `sk_lkp` and the AES-CBC with HMAC-SHA-256-128 pool.
+  CBC SAs are fetched and leased, and their packets drop with reason 0x13.
+- Invalidate, flush and the SA table commands, which answer with status
+  0x01.
+- The refetch after an uncorrectable ECC error on a clean line. Every
+  uncorrectable error faults the SA, so the packets of a clean line are
+  dropped instead of replayed and the resume target is not met.
+- The per-reason, per-port and per-SA counters and the counter sweep after
+  reset. `STATUS.READY` rises a few cycles after reset.
+- `make coverage`, `make formal` and the eqy proof of the waived mutant.
+
+Limits of what is built:
+
+- Install and uninstall hold every lookup until the SA's line is quiet, so
+  traffic of other SAs pauses during a command.
+- The lookup stalls at the head of the line when every way of a set is busy,
+  and a fill after an eviction waits for every pending snapshot, not only
+  its own SA's.
+- `sk_sac` queues at most 8 SA-fault events. Further faults in the same burst
+  are not reported, and `EVT_LOST` does not count them.
+- The clock has not been timed in ASAP7 in this release.
+
+Limits of the tests:
+
+- ECC errors are injected only in the `sk_sac` unit test, not at the top
+  level. The top-level driver never sends `tkeep` violations (the parser's
+  unit test does), and commands racing packets of the same SA, ordinal wrap
+  and ESN overflow at 2^64 are not tested at the top level.
+- Throughput is measured without backpressure.
+- `esp_check.py` cannot re-parse some valid packets with scapy, so `modes`
+  and `dr04` send only TCP and UDP packets of at least 40 (IPv4) or 60
+  (IPv6) bytes.
+- The back editor's unit-test reference was written by its designer. The
+  top-level tests use the independent model.
+- The model predicts LEASE exactly only for the first fetch. After evictions
+  the context check accepts any lease from SEQ + 32,768 to SEQ + 98,303.
+- Planted fault m17 survives and is waived as equivalent by reading, without
+  an eqy proof.
