@@ -22,6 +22,7 @@ module tb_sac;
   int passed_tests;
   int failed_tests;
   int sac_events;
+  int last_fault_sa = -1;
   int seq_soft;
   int seq_hard;
   int seq_hard_info;
@@ -181,7 +182,9 @@ module tb_sac;
       if (vif.rst_n) begin
         if (vif.sac_evt_valid) begin
           sac_events++;
+          last_fault_sa = int'(vif.sac_evt_data[51:40]);
           check(vif.sac_evt_data[63:56] == 8'h03, "SA event type");
+          check(vif.sac_evt_data[39:0] == 40'd0, "SA event tag, status and info zero");
         end
         if (vif.seq_evt_valid) begin
           if (vif.seq_evt_data[63:56] == 8'h01) seq_soft++;
@@ -401,6 +404,7 @@ module tb_sac;
     for (int i = 0; i < 40; i++) send(500);
     drain("fill error");
     check(sac_events - ev0 == 1, $sformatf("fault events %0d, expected 1", sac_events - ev0));
+    check(last_fault_sa == 500, $sformatf("fault event SA %0d", last_fault_sa));
     install(500, model.ctx[500]);
     for (int i = 0; i < 40; i++) send(500);
     drain("fill error recovery");
@@ -434,6 +438,7 @@ module tb_sac;
     command(CMD_UNINSTALL, 600, status);
     check(status == 8'h04, $sformatf("failed write-back status %02h", status));
     check(sac_events - ev0 == 1, "one fault event for the failed write-back");
+    check(last_fault_sa == 600, $sformatf("fault event SA %0d", last_fault_sa));
     command(CMD_INSTALL, 600, status);
     check(host.state(600)[0] == 1, "the failed write-back left the SA checked out");
     for (int i = 0; i < 100; i++) send(600);
@@ -480,6 +485,7 @@ module tb_sac;
       model.faulted[700] = 1;
       drain("ecc uncorrectable");
       check(sac_events - ev0 == 1, "one fault event for the double-bit error");
+      check(last_fault_sa == 700, $sformatf("fault event SA %0d", last_fault_sa));
       for (int i = 0; i < 5; i++) send(700);
       drain("ecc faulted");
     end
@@ -532,6 +538,22 @@ module tb_sac;
     finish_test("rate", e);
   endtask
 
+  task automatic test_stall();
+    int e = errors;
+    $display("sac: job output held, then released");
+    for (int sa = 0; sa < 4; sa++) install(1100 + sa);
+    for (int i = 0; i < 16; i++) send(1100 + i % 4);
+    drain("stall warm");
+
+    // Hold the job output until every credit is used
+    ready_pct = 0;
+    for (int i = 0; i < 64; i++) send(1100 + $urandom % 4);
+    repeat (400) @(posedge clk);
+    ready_pct = 100;
+    drain("stall");
+    finish_test("stall", e);
+  endtask
+
   task automatic test_cmd_traffic();
     int e = errors;
     bit [7:0] status;
@@ -581,7 +603,13 @@ module tb_sac;
     vif.rst_n <= 1;
     @(posedge clk);
     check(!vif.sac_job_valid && !vif.m_axi_arvalid && !vif.m_axi_awvalid, "quiet after reset");
+
+    // Expect no memory traffic while nothing is installed
     for (int i = 0; i < 10; i++) send(800);
+    repeat (60) begin
+      @(posedge clk);
+      check(!vif.m_axi_awvalid && !vif.m_axi_arvalid, "no memory request with nothing installed");
+    end
     drain("uninstalled after reset");
     for (int sa = 0; sa < 8; sa++) begin
       bit [7:0] status;
@@ -628,6 +656,7 @@ module tb_sac;
     gap_pct = 0;
     test_evict();
     test_rate();
+    test_stall();
     ready_pct = 70;
     gap_pct = 10;
     test_cmd_traffic();
