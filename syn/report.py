@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+# Synthesis summary
+
+import collections
+import os
+import re
+import sys
+
+UNIT_PREFIXES = ("sk_buf", "sk_frm", "sk_lkp", "sk_sac", "sk_seq", "sk_gcm", "sk_cbh", "sk_evt")
+PATH_COUNT = 20
+
+
+def base_name(module):
+    return module.lstrip("\\").split("$", 1)[0]
+
+
+def unit_of_module(module):
+    base = base_name(module)
+    if base.endswith("_top"):
+        return "top"
+    for prefix in UNIT_PREFIXES:
+        if base == prefix or base.startswith(prefix + "_"):
+            return prefix
+    return None
+
+
+# Read local cell counts of every module
+def read_stat(path):
+    modules = {}
+    current = None
+    in_cells = False
+    with open(path) as handle:
+        for line in handle:
+            header = re.match(r"^=== (.+) ===$", line.strip())
+            if header:
+                name = header.group(1).lstrip("\\")
+                current = None if name == "design hierarchy" else name
+                in_cells = False
+                if current:
+                    modules[current] = {"cells": None, "types": collections.Counter(), "area": None}
+                continue
+            if not current:
+                continue
+            entry = modules[current]
+            count = re.match(r"^\s+(\d+)\s+(?:\S+\s+)?cells$", line)
+            if count and entry["cells"] is None:
+                entry["cells"] = int(count.group(1))
+                in_cells = True
+                continue
+            if re.match(r"^\s+\d+\s+submodules$", line) or re.match(r"^\s*$", line):
+                in_cells = False
+                continue
+            kind = re.match(r"^\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
+            if in_cells and kind and not kind.group(2)[0].isdigit():
+                entry["types"][kind.group(2).lstrip("\\")] += int(kind.group(1))
+                continue
+            area = re.search(r"Chip area for (?:top )?module .*: ([\d.]+)", line)
+            if area is None:
+                area = re.match(r"^\s+([\d.]+)\s+(?:chip )?area$", line)
+            if area and entry["area"] is None:
+                entry["area"] = float(area.group(1))
+    return modules
+
+
+# Find the unit that owns a module through its instance path
+def assign_units(modules, top):
+    by_path = {}
+    for name in modules:
+        parts = name.split("$", 1)
+        by_path[parts[1] if len(parts) > 1 else name] = name
+    owners = {}
+    for name in modules:
+        unit = unit_of_module(name)
+        parts = name.split("$", 1)
+        path = parts[1] if len(parts) > 1 else name
+        while unit is None and "." in path:
+            path = path.rsplit(".", 1)[0]
+            parent = by_path.get(path)
+            unit = unit_of_module(parent) if parent else None
+        owners[name] = unit or ("top" if name == top else "common")
+    return owners, by_path
+
+
+def unit_of_pin(pin, where, by_path, top):
+    if "port" in where:
+        return "port"
+    parts = re.split(r"[/.]", pin)
+    path = top
+    unit = unit_of_module(top) or "top"
+    for part in parts[:-1]:
+        path = path + "." + part
+        module = by_path.get(path)
+        if module is None:
+            break
+        found = unit_of_module(module)
+        if found:
+            unit = found
+    return unit
+
+
+# Split the timing report into its sections
+def read_timing(path):
+    sections = {}
+    current = None
+    with open(path) as handle:
+        for line in handle:
+            marker = re.match(r"^### (\w+)$", line.strip())
+            if marker:
+                current = marker.group(1)
+                sections[current] = []
+                continue
+            if current:
+                sections[current].append(line.rstrip("\n"))
+    return sections
+
+
+def first_number(lines):
+    for line in lines:
+        numbers = re.findall(r"-?\d+(?:\.\d+)?(?:e[-+]?\d+)?", line)
+        if numbers:
+            return float(numbers[-1])
+    return None
+
+
+def read_paths(lines):
+    paths = []
+    current = {}
+    for index, line in enumerate(lines):
+        point = re.match(r"^(Startpoint|Endpoint): (\S+)(.*)$", line)
+        slack = re.match(r"^\s*(-?[\d.]+)\s+slack", line)
+        if point:
+            where = point.group(3)
+            if index + 1 < len(lines) and lines[index + 1].lstrip().startswith("("):
+                where += lines[index + 1]
+            key = "start" if point.group(1) == "Startpoint" else "end"
+            if key == "start":
+                current = {}
+            current[key] = point.group(2)
+            current[key + "_where"] = where
+        elif slack and "start" in current and "end" in current:
+            current["slack"] = float(slack.group(1))
+            paths.append(current)
+            current = {}
+    return paths
+
+
+def main():
+    if len(sys.argv) != 3:
+        print("usage: report.py REPORTS_DIR TOP")
+        return 2
+    reports, top = sys.argv[1], sys.argv[2]
+    passed = 0
+    failed = 0
+
+    # Count cells per unit
+    print(f"synth-report: {top}: reading {reports}")
+    stat_path = os.path.join(reports, "synth_stat.txt")
+    modules = read_stat(stat_path) if os.path.exists(stat_path) else {}
+    by_path = {}
+    if top in modules and all(entry["cells"] is not None for entry in modules.values()):
+        owners, by_path = assign_units(modules, top)
+        totals = collections.defaultdict(lambda: collections.Counter())
+        for name, entry in modules.items():
+            unit = owners[name]
+            cells = entry["cells"]
+            macros = sum(n for kind, n in entry["types"].items() if kind.startswith("fake"))
+            flops = sum(n for kind, n in entry["types"].items() if "DFF" in kind or "DHL" in kind)
+            totals[unit]["cells"] += cells
+            totals[unit]["macros"] += macros
+            totals[unit]["flops"] += flops
+            totals[unit]["area"] += entry["area"] or 0.0
+        print(f"{'unit':<10}{'cells':>10}{'flops':>10}{'macros':>8}{'area um2':>12}")
+        grand = collections.Counter()
+        for unit in sorted(totals):
+            row = totals[unit]
+            grand.update(row)
+            print(f"{unit:<10}{row['cells']:>10}{row['flops']:>10}{row['macros']:>8}{row['area']:>12.0f}")
+        print(f"{'total':<10}{grand['cells']:>10}{grand['flops']:>10}{grand['macros']:>8}{grand['area']:>12.0f}")
+        passed += 1
+    else:
+        print(f"synth-report: FAIL cell statistics missing or unparsed in {stat_path}")
+        failed += 1
+
+    # Read the slack figures
+    timing_path = os.path.join(reports, "sk_timing.rpt")
+    sections = read_timing(timing_path) if os.path.exists(timing_path) else {}
+    for name, label in (("setup", "worst setup slack (ps)"), ("wns", "setup WNS (ps)"),
+                        ("tns", "setup TNS (ps)"), ("hold", "worst hold slack (ps)")):
+        value = first_number(sections.get(name, []))
+        if value is None:
+            print(f"synth-report: FAIL {label} missing in {timing_path}")
+            failed += 1
+        else:
+            print(f"{label}: {value:.1f}")
+            passed += 1
+
+    # List the worst paths by unit
+    paths = read_paths(sections.get("paths", []))
+    if "end" in sections and len(paths) == PATH_COUNT:
+        print(f"{'slack':>9}  {'from':<6} {'to':<6} startpoint -> endpoint")
+        for path in paths:
+            start_unit = unit_of_pin(path["start"], path["start_where"], by_path, top)
+            end_unit = unit_of_pin(path["end"], path["end_where"], by_path, top)
+            print(f"{path['slack']:>9.1f}  {start_unit:<6} {end_unit:<6} {path['start']} -> {path['end']}")
+        passed += 1
+    else:
+        print(f"synth-report: FAIL expected {PATH_COUNT} paths, parsed {len(paths)}")
+        failed += 1
+
+    print(f"synth-report: {passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
