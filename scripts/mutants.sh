@@ -126,7 +126,7 @@ run() {
   [ -f "$table" ] || { echo "mutants: no table"; echo "mutants: 0 passed, 1 failed"; exit 1; }
 
   export -f run_one
-  grep '^m[0-9]' "$table" |
+  grep '^m[0-9]' "$table" | grep -E "^(${MUTANT_ONLY:-m[0-9]+})\s" |
     while IFS=$'\t' read -r id unit file line class test old new; do
       printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new" "$out"
     done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
