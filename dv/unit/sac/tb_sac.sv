@@ -673,7 +673,7 @@ module tb_sac;
 
   // Watchdog
   initial begin
-    #50_000_000;
+    #10_000_000;
     $display("sac: watchdog expired");
     $display("sac: %0d passed, %0d failed", passed_tests, failed_tests + 1);
     $finish;

@@ -53,7 +53,7 @@ registers are specified in `doc/interface.rst`. The unit connections are in
 You need Verilator 5.052, slang, Yosys, a C++ compiler, the OpenSSL
 development headers and Python 3. The test command is:
 
-    make venv && make -j4 lint test elab
+    make venv && make -j4 lint test elab && make mutants
 
 `make venv` installs scapy and cryptography into `build/venv` for the Python
 checks.
@@ -64,8 +64,8 @@ checks.
 | `make test` | Unit tests, the reference-model self-test and the top-level regression, all self-checking on fixed seeds. |
 | `make elab` | Yosys elaboration of the egress build, rejecting latches, combinational loops and undriven or multiply driven nets. |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
-| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`. |
-| `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz (outside CI). |
+| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. |
+| `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make synth-report` prints cells per unit, slack and the 20 worst paths. |
 
 ## Measured results
 
@@ -82,7 +82,7 @@ backpressure. Streams of 16, 32, 64 and 128 packets gave the same M.
 | N = 1,500 bytes, 10% misses, 500-cycle memory | at least 90 Gb/s for cached SAs | 97.4 Gb/s (M = 55.44) | `make test` (`perf_miss`) |
 | CBC with HMAC at 1,500 bytes | at least 24 Gb/s | not built | |
 | Resume after an uncorrectable error on a clean line | fill latency plus 64 cycles | not built (the SA faults) | |
-| Clock | 450 MHz in ASAP7 | not yet measured | `make synth` |
+| Clock | 450 MHz in ASAP7 | not measured: the full-size run of `make synth` has not finished | `make synth` |
 
 | Model | States | Time | Result | Measured by |
 |---|---|---|---|---|
@@ -113,7 +113,12 @@ Limits of what is built:
   its own SA's.
 - `sk_sac` queues at most 8 SA-fault events. Further faults in the same burst
   are not reported, and `EVT_LOST` does not count them.
-- The clock has not been timed in ASAP7 in this release.
+- The clock has not been timed in ASAP7 on the full design. `make synth`
+  runs the reference flow with the RAM wrappers tiled onto the platform's
+  macros, but its full-size run did not finish in the time available.
+- In the synthesized netlist a RAM's read data is defined only in the cycle
+  after a read, while the simulation models hold it. No check yet shows
+  that the units never rely on held read data.
 
 Limits of the tests:
 
