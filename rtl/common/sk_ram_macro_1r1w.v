@@ -51,13 +51,13 @@ module sk_ram_macro_1r1w #(
       assign rd_data = read_word;
 
     end else begin : g_macro
-      wire [ TILE_A-1:0] tile_wr_addr;
-      wire [ TILE_A-1:0] tile_rd_addr;
-      wire [ BANK_W-1:0] wr_bank;
-      wire [ BANK_W-1:0] rd_bank;
-      wire [  PAD_W-1:0] pad_wr_data;
+      wire [TILE_A-1:0] tile_wr_addr;
+      wire [TILE_A-1:0] tile_rd_addr;
+      wire [BANK_W-1:0] wr_bank;
+      wire [BANK_W-1:0] rd_bank;
+      wire [PAD_W-1:0] pad_wr_data;
       wire [BANKS*PAD_W-1:0] bank_rd_data;
-      reg  [ BANK_W-1:0] read_bank;
+      reg [BANK_W-1:0] read_bank;
 
       // Split the addresses into bank and row
       if (ADDR_W >= TILE_A) begin : g_addr_cut

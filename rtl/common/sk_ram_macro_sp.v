@@ -55,11 +55,11 @@ module sk_ram_macro_sp #(
       assign rdata = read_word;
 
     end else begin : g_macro
-      wire [ TILE_A-1:0] tile_addr;
-      wire [ BANK_W-1:0] bank_sel;
-      wire [  PAD_W-1:0] pad_wdata;
+      wire [TILE_A-1:0] tile_addr;
+      wire [BANK_W-1:0] bank_sel;
+      wire [PAD_W-1:0] pad_wdata;
       wire [BANKS*PAD_W-1:0] bank_rdata;
-      reg  [ BANK_W-1:0] read_bank;
+      reg [BANK_W-1:0] read_bank;
 
       // Split the address into bank and row
       if (ADDR_W >= TILE_A) begin : g_addr_cut

@@ -1,8 +1,8 @@
 // Egress build top level
 
 module sk_egress_top (
-    input  wire         clk,
-    input  wire         rst_n,
+    input wire clk,
+    input wire rst_n,
 
     input  wire         s_axis_pkt_tvalid,
     output wire         s_axis_pkt_tready,
@@ -18,10 +18,10 @@ module sk_egress_top (
     output wire         m_axis_pkt_tlast,
     output wire [ 31:0] m_axis_pkt_tuser,
 
-    output wire         m_axis_rec_tvalid,
-    input  wire         m_axis_rec_tready,
-    output wire [ 63:0] m_axis_rec_tdata,
-    output wire         m_axis_rec_tlast,
+    output wire        m_axis_rec_tvalid,
+    input  wire        m_axis_rec_tready,
+    output wire [63:0] m_axis_rec_tdata,
+    output wire        m_axis_rec_tlast,
 
     output wire [  3:0] m_axi_awid,
     output wire [ 63:0] m_axi_awaddr,
@@ -53,25 +53,25 @@ module sk_egress_top (
     input  wire         m_axi_rvalid,
     output wire         m_axi_rready,
 
-    input  wire [ 15:0] s_axil_awaddr,
-    input  wire         s_axil_awvalid,
-    output wire         s_axil_awready,
-    input  wire [ 31:0] s_axil_wdata,
-    input  wire [  3:0] s_axil_wstrb,
-    input  wire         s_axil_wvalid,
-    output wire         s_axil_wready,
-    output wire [  1:0] s_axil_bresp,
-    output wire         s_axil_bvalid,
-    input  wire         s_axil_bready,
-    input  wire [ 15:0] s_axil_araddr,
-    input  wire         s_axil_arvalid,
-    output wire         s_axil_arready,
-    output wire [ 31:0] s_axil_rdata,
-    output wire [  1:0] s_axil_rresp,
-    output wire         s_axil_rvalid,
-    input  wire         s_axil_rready,
+    input  wire [15:0] s_axil_awaddr,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
 
-    output wire         irq
+    output wire irq
 );
 
   `include "sk_defs.vh"
@@ -363,9 +363,9 @@ module sk_egress_top (
   // Split the dispatch job over its receivers
   assign job_needs_key = (job_kind == SK_KIND_PROCESS);
   assign sac_job_ready = frm_fj_ready & frm_bj_ready & (gcm_kj_ready | ~job_needs_key);
-  assign sac_fj_valid = sac_job_valid & frm_bj_ready & (gcm_kj_ready | ~job_needs_key);
-  assign sac_bj_valid = sac_job_valid & frm_fj_ready & (gcm_kj_ready | ~job_needs_key);
-  assign sac_kj_valid = sac_job_valid & job_needs_key & frm_fj_ready & frm_bj_ready;
+  assign sac_fj_valid  = sac_job_valid & frm_bj_ready & (gcm_kj_ready | ~job_needs_key);
+  assign sac_bj_valid  = sac_job_valid & frm_fj_ready & (gcm_kj_ready | ~job_needs_key);
+  assign sac_kj_valid  = sac_job_valid & job_needs_key & frm_fj_ready & frm_bj_ready;
 
   sk_frm_front #(
       .DIRECTION(DIRECTION)
