@@ -62,7 +62,7 @@ test-units: $(UNIT_TESTS)
 
 # Murphi models of the SA cache protocol
 model:
-	bash model/run.sh $(BUILD)/model
+	bash model/run.sh $(BUILD)/murphi
 
 # Planted-fault runs
 mutants:

@@ -86,8 +86,8 @@ backpressure. Streams of 16, 32, 64 and 128 packets gave the same M.
 
 | Model | States | Time | Result | Measured by |
 |---|---|---|---|---|
-| `sa_messages` (2 SAs, 2 lines, one reset, one write error) | 4.7 million | 93 s | no error | `make model` |
-| `sa_pipeline` (2 SAs, 1 line, window of 2) | 0.65 million | 32 s | no error | `make model` |
+| `sa_messages` (2 SAs, 2 lines, one reset, one write error) | 4.7 million | 14 s | no error | `make model` |
+| `sa_pipeline` (2 SAs, 1 line, window of 2) | 0.65 million | 7 s | no error | `make model` |
 
 ## Known issues
 
