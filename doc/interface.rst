@@ -769,3 +769,39 @@ acts whatever its strobes are.
 A write to ``CMD_WORD`` while the queue holds 8 commands is discarded and
 answered with SLVERR. ``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is not
 zero.
+
+Protocol model checks
+---------------------
+
+The rules above for fetches, lease writes, write-backs and resets were
+model-checked with rumur before the cache RTL was written (``make model``).
+
+``model/sa_messages.m`` models the messages between two cache lines, two SAs
+and host memory: fetch reads, lease writes, renewals, flushes, eviction
+write-backs, B responses with errors, install, and one block reset through
+the isolation bridge with complete or torn write bursts. A B response that a
+line does not expect is an error. It checks that no sequence number is sent
+twice, that one SA has at most one line, that the cache never passes its
+lease, and that host memory never restarts an SA below a number already
+sent. It leaves out packet data, lifetimes, ECC, invalidate and more than one
+reset and one write error, and bounds numbers to 12 with a lease step of 2.
+
+``model/sa_pipeline.m`` models the ingress lookup, dispatch pre-check, crypto
+latency, commit read and write stages and the write-back snapshot cycle by
+cycle, for one line shared by two SAs, a two-bit window, sequence numbers 1
+to 3 and four arrivals. ICV failures and single-bit errors at dispatch are
+chosen freely. It checks that no number is accepted twice. It leaves out
+ESN, the refetch after an uncorrectable error and more than one line.
+
+The models settled these rules, which the specification states above:
+
+- An egress line is written back on every eviction, because host memory
+  holds the SA checked out from the lease write on. Dropping a clean line
+  made every refetch skip a whole lease.
+- A line with a lease write in flight is never a victim, so a lease response
+  always finds its own SA.
+- A flush waits for the SA's lease-write response. Without the wait, host
+  memory goes back to the older lease and a reset then repeats numbers.
+- An ingress packet counts on its line until its commit write has landed,
+  and scrubs pass through the commit pipeline. Releasing at the commit
+  verdict lets a write-back miss the committed bit.
