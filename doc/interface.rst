@@ -773,8 +773,8 @@ zero.
 Protocol model checks
 ---------------------
 
-The rules above for fetches, lease writes, write-backs and resets were
-model-checked with rumur before the cache RTL was written (``make model``).
+The rules above for fetches, lease writes, write-backs and resets are
+model-checked with rumur by ``make model``.
 
 ``model/sa_messages.m`` models the messages between two cache lines, two SAs
 and host memory: fetch reads, lease writes, renewals, flushes, eviction
