@@ -103,7 +103,9 @@ not exist yet says so.
        7 pages.
      - low
      - Budget text corrected.
-     - CBC throughput not written yet. Page count: ``perf_miss``.
+     - CBC throughput not written yet. ``perf_miss`` parks 1,500-byte tunnel
+       packets behind misses without running out of pages, but no test
+       counts the pages of one packet.
    * - DR-13
      - A flush issued while a lease renewal is in flight writes the old lease
        after the new one. After a reset the fetch restarts below numbers
