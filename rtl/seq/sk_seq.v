@@ -206,7 +206,7 @@ module sk_seq #(
   wire [         31:0] seq_hi_sum;
   wire [         31:0] bytes_hi_sum;
   wire [         31:0] pkts_hi_sum;
-  wire [         31:0] lplus_hi_sum;
+  wire [         32:0] lplus_hi_sum;
   wire [         31:0] diff_hi_sum;
   wire [         63:0] seq_next;
   wire [         63:0] bytes_next;
@@ -374,13 +374,13 @@ module sk_seq #(
   assign seq_hi_sum = st_s4[SEQ_LSB+32+:32] + {31'd0, seq_lo_s4[32]};
   assign bytes_hi_sum = st_s4[BYTES_LSB+32+:32] + {31'd0, bytes_lo_s4[32]};
   assign pkts_hi_sum = st_s4[PKTS_LSB+32+:32] + {31'd0, pkts_lo_s4[32]};
-  assign lplus_hi_sum = lbase_hi_s4 + LEASE_STEP[63:32] + {31'd0, lplus_lo_s4[32]};
+  assign lplus_hi_sum = {1'b0, lbase_hi_s4} + {1'b0, LEASE_STEP[63:32]} + {32'd0, lplus_lo_s4[32]};
   assign diff_hi_sum = st_s4[LEASE_LSB+32+:32] - st_s4[SEQ_LSB+32+:32] - {31'd0, diff_lo_s4[32]};
 
   assign seq_next = {seq_hi_sum, seq_lo_s4[31:0]};
   assign bytes_next = {bytes_hi_sum, bytes_lo_s4[31:0]};
   assign pkts_next = {pkts_hi_sum, pkts_lo_s4[31:0]};
-  assign lplus_next = {lplus_hi_sum, lplus_lo_s4[31:0]};
+  assign lplus_next = lplus_hi_sum[32] ? {64{1'b1}} : {lplus_hi_sum[31:0], lplus_lo_s4[31:0]};
   assign diff_next = {diff_hi_sum, diff_lo_s4[31:0]};
 
   assign hard_hit = (hb_nz_s4 & (hb_cmp_s4[2] | (hb_cmp_s4[1] & hb_cmp_s4[0]))) |

@@ -367,9 +367,11 @@ package sac_tb_pkg;
         return;
       end
       if (state_w[0]) begin
-        // Lease, first or renewed, never behind what memory holds
+        // Lease, first or renewed, never behind what memory holds; a lease
+        // saturated at the top of the 64-bit space is rewritten unchanged
         start = host.state(sa)[0] ? host.lease(sa) : host.seq(sa);
-        check(lease_w > host.lease(sa) || (seq_w == start && lease_w == start + host.lease_step),
+        check(lease_w > host.lease(sa) || (seq_w == start && lease_w == start + host.lease_step) ||
+              (lease_w == '1 && host.lease(sa) == '1),
               $sformatf("SA %0d: lease %0d after %0d", sa, lease_w, host.lease(sa)));
         if (host.state(sa)[0] && seq_w == host.lease(sa) && lease_w == seq_w + host.lease_step &&
             seq_w > true_seq[sa]) begin

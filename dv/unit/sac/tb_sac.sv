@@ -391,6 +391,14 @@ module tb_sac;
     check(seq_soft - soft0 == 2, $sformatf("soft events %0d, expected 2", seq_soft - soft0));
     check(seq_hard - hard0 == 3, $sformatf("hard events %0d, expected 3", seq_hard - hard0));
     check(seq_hard_info - info0 == 1, "one hard event for overflow");
+
+    // Saturate the lease near the end of the 64-bit space
+    c = new(404);
+    c.flags[FLG_ESN] = 1;
+    c.seq = 64'hFFFF_FFFF_FFFF_FFD8;
+    install(404, c);
+    for (int i = 0; i < 30; i++) send(404);
+    drain("lease end");
     finish_test("lifetime", e);
   endtask
 
