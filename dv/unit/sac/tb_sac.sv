@@ -399,6 +399,7 @@ module tb_sac;
     install(404, c);
     for (int i = 0; i < 30; i++) send(404);
     drain("lease end");
+    check(host.lease(404) == '1, $sformatf("lease at the top of the space %0h", host.lease(404)));
     finish_test("lifetime", e);
   endtask
 
