@@ -28,6 +28,33 @@ localparam SK_PAGE_BEATS = 8;
 // Ingress local-address index
 localparam SK_LAI_W = 8;
 
+// Ingress SA table
+localparam SK_LKP_SETS = 1024;
+localparam SK_LKP_SET_W = 10;
+localparam SK_LKP_WAYS = 4;
+localparam SK_LKP_KEY_W = 40;
+
+// Ingress anti-replay window
+localparam SK_WIN_SIZE = 1024;
+
+// ESP framing
+localparam [7:0] SK_PROTO_ESP = 8'd50;
+localparam [7:0] SK_PROTO_UDP = 8'd17;
+localparam [7:0] SK_PROTO_TCP = 8'd6;
+localparam [7:0] SK_NH_IPV4 = 8'd4;
+localparam [7:0] SK_NH_IPV6 = 8'd41;
+localparam [7:0] SK_NH_DUMMY = 8'd59;
+localparam SK_ESP_HDR_BYTES = 8;
+localparam SK_IV_BYTES = 8;
+localparam SK_ICV_BYTES = 16;
+localparam SK_UDP_HDR_BYTES = 8;
+
+// ECN codepoints
+localparam [1:0] SK_ECN_NOT_ECT = 2'b00;
+localparam [1:0] SK_ECN_ECT1 = 2'b01;
+localparam [1:0] SK_ECN_ECT0 = 2'b10;
+localparam [1:0] SK_ECN_CE = 2'b11;
+
 // Sequence lease
 localparam [63:0] SK_LEASE_STEP = 64'd65536;
 localparam [63:0] SK_LEASE_LOW = 64'd32768;
@@ -71,6 +98,7 @@ localparam [7:0] SK_RSN_NEXT_HDR = 8'h10;
 localparam [7:0] SK_RSN_INNER_LEN = 8'h11;
 localparam [7:0] SK_RSN_DUMMY = 8'h12;
 localparam [7:0] SK_RSN_CIPHER = 8'h13;
+localparam [7:0] SK_RSN_ECN = 8'h14;
 
 // Record word (m_axis_rec)
 localparam [3:0] SK_REC_DROP = 4'h1;
@@ -107,12 +135,14 @@ localparam [7:0] SK_CST_BAD_OP = 8'h01;
 localparam [7:0] SK_CST_SET_FULL = 8'h02;
 localparam [7:0] SK_CST_NOT_FOUND = 8'h03;
 localparam [7:0] SK_CST_AXI_ERROR = 8'h04;
+localparam [7:0] SK_CST_EXISTS = 8'h05;
 
 // SA context in host memory, byte offsets within the 512-byte stride
 localparam SK_CTX_STRIDE_LOG2 = 9;
 localparam SK_CTX_FLAGS = 9'h000;
 localparam SK_CTX_SPI = 9'h004;
 localparam SK_CTX_SALT = 9'h008;
+localparam SK_CTX_NAT_ADJ = 9'h00C;
 localparam SK_CTX_SOFT_BYTES = 9'h010;
 localparam SK_CTX_HARD_BYTES = 9'h018;
 localparam SK_CTX_SOFT_PKTS = 9'h020;

@@ -42,6 +42,7 @@ localparam SK_IRQ_W = 2;
 // CMD_WORD fields
 localparam SK_CMDW_OP_LSB = 28;
 localparam SK_CMDW_TAG_LSB = 20;
+localparam SK_CMDW_LAI_LSB = 12;
 localparam SK_CMDW_SA_LSB = 0;
 
 // CTX_BASE alignment
