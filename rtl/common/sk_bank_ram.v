@@ -215,11 +215,10 @@ module sk_bank_ram #(
     end
   end
 
-  // Select bank or forwarded data
+  // Select bank or forwarded data. The register loads every cycle, so read
+  // data is defined only two cycles after a read, as on the banks.
   always @(posedge clk) begin
-    if (rd_valid_s1) begin
-      rd_data <= forward_hit_s1 ? forward_data_s1 : bank_rdata[rd_bank_s1];
-    end
+    rd_data <= (rd_valid_s1 && forward_hit_s1) ? forward_data_s1 : bank_rdata[rd_bank_s1];
   end
 
 endmodule

@@ -36,15 +36,96 @@ module sk_ram_sp #(
 `else
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
+  wire [WIDTH-1:0] undefined_word;
 
-  // Write, or read into the output register
-  always @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+`ifdef SYNTHESIS
+  assign undefined_word = {WIDTH{1'bx}};
+`else
+  // Drive random words where read data is undefined under Verilator, which
+  // has no X, and with +sk_ram_random. They come from a generator of the
+  // model's own because $random with a seed argument reseeds the testbench's
+  // generator in Verilator.
+  reg                 random_mode;
+  integer             seed;
+  reg     [     31:0] state;
+  reg     [WIDTH-1:0] noise;
+
+  initial begin
+    random_mode = $test$plusargs("sk_ram_random");
+`ifdef VERILATOR
+    random_mode = 1'b1;
+`endif
+    if (!$value$plusargs("sk_ram_seed=%d", seed)) begin
+      seed = 1;
+    end
+
+    // Seed the xorshift state, which must never be zero
+    state = seed * 32'd2654435761 + WIDTH * 7919 + DEPTH;
+    state[0] = 1'b1;
+  end
+
+  // Draw a new random word every cycle from a 32-bit xorshift sequence
+  generate
+    if (WIDTH >= 32) begin : g_wide_noise
+      function [WIDTH+31:0] random_fill;
+        input [31:0] state_in;
+        reg [31:0] next;
+        reg [WIDTH-1:0] fill;
+        integer word;
+        begin
+          next = state_in;
+          for (word = 0; word < WIDTH / 32; word = word + 1) begin
+            next = next ^ (next << 13);
+            next = next ^ (next >> 17);
+            next = next ^ (next << 5);
+            fill[32*word+:32] = next;
+          end
+          next = next ^ (next << 13);
+          next = next ^ (next >> 17);
+          next = next ^ (next << 5);
+          fill[WIDTH-1-:32] = next;
+          random_fill = {next, fill};
+        end
+      endfunction
+
+      always @(posedge clk) begin
+        {state, noise} <= random_fill(state);
       end
+    end else begin : g_narrow_noise
+      function [31:0] random_step;
+        input [31:0] state_in;
+        reg [31:0] next;
+        begin
+          next = state_in ^ (state_in << 13);
+          next = next ^ (next >> 17);
+          random_step = next ^ (next << 5);
+        end
+      endfunction
+
+      always @(posedge clk) begin
+        state <= random_step(state);
+        noise <= state[WIDTH-1:0];
+      end
+    end
+  endgenerate
+
+  assign undefined_word = random_mode ? noise : {WIDTH{1'bx}};
+`endif
+
+  // Write the word
+  always @(posedge clk) begin
+    if (en && we) begin
+      mem[addr] <= wdata;
+    end
+  end
+
+  // Read, leaving the output undefined after a write or an idle cycle as the
+  // macro does
+  always @(posedge clk) begin
+    if (en && !we) begin
+      rdata <= mem[addr];
+    end else begin
+      rdata <= undefined_word;
     end
   end
 

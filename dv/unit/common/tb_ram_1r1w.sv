@@ -17,10 +17,12 @@ module tb_ram_1r1w;
   logic              rst_n_in;
   wire               rst_n_out;
 
-  logic [ WIDTH-1:0] reference  [DEPTH];
-  bit                written    [DEPTH];
+  logic [ WIDTH-1:0] reference    [DEPTH];
+  bit                written      [DEPTH];
   logic [ WIDTH-1:0] expected;
+  logic [ WIDTH-1:0] written_word;
   bit                check_next;
+  bit                collide_next;
   int                collisions;
   int                passed;
   int                failed;
@@ -65,6 +67,7 @@ module tb_ram_1r1w;
     failed = 0;
     collisions = 0;
     check_next = 1'b0;
+    collide_next = 1'b0;
     wr_en = 1'b0;
     rd_en = 1'b0;
     wr_addr = '0;
@@ -88,18 +91,22 @@ module tb_ram_1r1w;
     #1 check("asserts between edges", !rst_n_out);
     rst_n_in = 1'b1;
 
-    // Run random reads and writes with same-address collisions
+    // Run random reads and writes with same-address collisions, which
+    // return neither the old nor the new word
     $display("ram_1r1w: random traffic");
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (check_next) check("read data", rd_data === expected);
-      wr_en   = ($urandom_range(1, 0) == 1);
+      if (collide_next) check("collision data", rd_data !== expected && rd_data !== written_word);
+      wr_en = ($urandom_range(1, 0) == 1);
       wr_addr = ADDR_W'($urandom());
       wr_data = WIDTH'($urandom());
-      rd_en   = ($urandom_range(3, 0) != 0);
+      rd_en = ($urandom_range(3, 0) != 0);
       rd_addr = ($urandom_range(3, 0) == 0) ? wr_addr : ADDR_W'($urandom());
-      if (wr_en && rd_en && rd_addr == wr_addr && written[rd_addr]) collisions++;
-      check_next = rd_en && written[rd_addr];
+      collide_next = wr_en && rd_en && rd_addr == wr_addr && written[rd_addr];
+      if (collide_next) collisions++;
+      check_next   = rd_en && written[rd_addr] && !collide_next;
+      written_word = wr_data;
       if (rd_en) expected = reference[rd_addr];
       @(posedge clk);
       if (wr_en) begin

@@ -7,6 +7,7 @@ abc pdr
 [script]
 read_slang -I rtl/include sk_ram_sp.v sk_bank_ram.v sk_bank_ram_fv.sv --top sk_bank_ram_fv
 prep -top sk_bank_ram_fv
+setundef -anyseq
 memory_map
 async2sync
 opt -fast
