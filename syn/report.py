@@ -7,7 +7,9 @@ import re
 import sys
 
 UNIT_PREFIXES = ("sk_buf", "sk_frm", "sk_lkp", "sk_sac", "sk_seq", "sk_gcm", "sk_cbh", "sk_evt")
+SECTIONS = ("setup", "wns", "tns", "hold", "hold_path", "paths", "end")
 PATH_COUNT = 20
+SEQUENTIAL = re.compile(r"DFF|DHL|DLL|fakeram|fakeregfile")
 
 
 def base_name(module):
@@ -47,7 +49,7 @@ def read_stat(path):
                 entry["cells"] = int(count.group(1))
                 in_cells = True
                 continue
-            if re.match(r"^\s+\d+\s+submodules$", line) or re.match(r"^\s*$", line):
+            if re.search(r"\bsubmodules$", line) or re.match(r"^\s*$", line):
                 in_cells = False
                 continue
             kind = re.match(r"^\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
@@ -55,8 +57,6 @@ def read_stat(path):
                 entry["types"][kind.group(2).lstrip("\\")] += int(kind.group(1))
                 continue
             area = re.search(r"Chip area for (?:top )?module .*: ([\d.]+)", line)
-            if area is None:
-                area = re.match(r"^\s+([\d.]+)\s+(?:chip )?area$", line)
             if area and entry["area"] is None:
                 entry["area"] = float(area.group(1))
     return modules
@@ -81,17 +81,18 @@ def assign_units(modules, top):
     return owners, by_path
 
 
-def unit_of_pin(pin, where, by_path, top):
-    if "port" in where:
+# Walk a pin's hierarchical name down the kept modules
+def unit_of_pin(pin, by_path, top):
+    parts = re.split(r"[/.]", pin.replace("\\", ""))
+    if len(parts) == 1:
         return "port"
-    parts = re.split(r"[/.]", pin)
     path = top
     unit = unit_of_module(top) or "top"
     for part in parts[:-1]:
         path = path + "." + part
         module = by_path.get(path)
         if module is None:
-            break
+            continue
         found = unit_of_module(module)
         if found:
             unit = found
@@ -122,26 +123,37 @@ def first_number(lines):
     return None
 
 
+# Collect start, end, slack, pins and cell depth of every path
 def read_paths(lines):
     paths = []
     current = {}
-    for index, line in enumerate(lines):
-        point = re.match(r"^(Startpoint|Endpoint): (\S+)(.*)$", line)
+    for line in lines:
+        point = re.match(r"^(Startpoint|Endpoint): (\S+)", line)
+        pin = re.match(r"^\s*(?:\d+\s+)?-?[\d.]+\s+-?[\d.]+\s+[\^v]\s+(\S+)\s+\((\S+)\)", line)
         slack = re.match(r"^\s*(-?[\d.]+)\s+slack", line)
         if point:
-            where = point.group(3)
-            if index + 1 < len(lines) and lines[index + 1].lstrip().startswith("("):
-                where += lines[index + 1]
-            key = "start" if point.group(1) == "Startpoint" else "end"
-            if key == "start":
-                current = {}
-            current[key] = point.group(2)
-            current[key + "_where"] = where
-        elif slack and "start" in current and "end" in current:
+            if point.group(1) == "Startpoint":
+                current = {"pins": [], "depth": 0}
+            current[point.group(1).lower()] = point.group(2)
+        elif pin and "pins" in current:
+            current["pins"].append(pin.group(1))
+            cell = pin.group(2)
+            if cell not in ("in", "out") and not SEQUENTIAL.search(cell):
+                current["depth"] += 1
+        elif slack and "startpoint" in current and "endpoint" in current:
             current["slack"] = float(slack.group(1))
             paths.append(current)
             current = {}
     return paths
+
+
+def units_crossed(path, by_path, top):
+    crossed = []
+    for pin in path["pins"] or [path["startpoint"], path["endpoint"]]:
+        unit = unit_of_pin(pin, by_path, top)
+        if not crossed or crossed[-1] != unit:
+            crossed.append(unit)
+    return crossed
 
 
 def main():
@@ -159,13 +171,12 @@ def main():
     by_path = {}
     if top in modules and all(entry["cells"] is not None for entry in modules.values()):
         owners, by_path = assign_units(modules, top)
-        totals = collections.defaultdict(lambda: collections.Counter())
+        totals = collections.defaultdict(collections.Counter)
         for name, entry in modules.items():
             unit = owners[name]
-            cells = entry["cells"]
             macros = sum(n for kind, n in entry["types"].items() if kind.startswith("fake"))
             flops = sum(n for kind, n in entry["types"].items() if "DFF" in kind or "DHL" in kind)
-            totals[unit]["cells"] += cells
+            totals[unit]["cells"] += entry["cells"]
             totals[unit]["macros"] += macros
             totals[unit]["flops"] += flops
             totals[unit]["area"] += entry["area"] or 0.0
@@ -181,9 +192,17 @@ def main():
         print(f"synth-report: FAIL cell statistics missing or unparsed in {stat_path}")
         failed += 1
 
-    # Read the slack figures
+    # Check that every timing section is present
     timing_path = os.path.join(reports, "sk_timing.rpt")
     sections = read_timing(timing_path) if os.path.exists(timing_path) else {}
+    missing = [name for name in SECTIONS if name not in sections]
+    if missing:
+        print(f"synth-report: FAIL sections {' '.join(missing)} missing in {timing_path}")
+        failed += 1
+    else:
+        passed += 1
+
+    # Read the slack figures
     for name, label in (("setup", "worst setup slack (ps)"), ("wns", "setup WNS (ps)"),
                         ("tns", "setup TNS (ps)"), ("hold", "worst hold slack (ps)")):
         value = first_number(sections.get(name, []))
@@ -194,14 +213,14 @@ def main():
             print(f"{label}: {value:.1f}")
             passed += 1
 
-    # List the worst paths by unit
+    # List the worst paths with the units they cross
     paths = read_paths(sections.get("paths", []))
-    if "end" in sections and len(paths) == PATH_COUNT:
-        print(f"{'slack':>9}  {'from':<6} {'to':<6} startpoint -> endpoint")
+    if len(paths) == PATH_COUNT:
+        print(f"{'slack':>9} {'depth':>5}  units crossed: startpoint -> endpoint")
         for path in paths:
-            start_unit = unit_of_pin(path["start"], path["start_where"], by_path, top)
-            end_unit = unit_of_pin(path["end"], path["end_where"], by_path, top)
-            print(f"{path['slack']:>9.1f}  {start_unit:<6} {end_unit:<6} {path['start']} -> {path['end']}")
+            crossed = " > ".join(units_crossed(path, by_path, top))
+            print(f"{path['slack']:>9.1f} {path['depth']:>5}  {crossed}: "
+                  f"{path['startpoint']} -> {path['endpoint']}")
         passed += 1
     else:
         print(f"synth-report: FAIL expected {PATH_COUNT} paths, parsed {len(paths)}")

@@ -5,12 +5,16 @@ SYN_RTL ?= $(abspath rtl)
 SYN_CORES ?= 2
 SYN_BUILDS ?= egress $(if $(wildcard rtl/ingress.f),ingress)
 
-# Call the flow for one build, clear of this make's flags
+# One module of a build as its own top, for make synth-unit
+SYN_UNIT ?= sk_gcm_aes
+SYN_UNIT_LIST ?= egress
+
+# Call the flow for one run (name, file list, top), clear of this make's flags
 syn_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
 	make --no-print-directory -C "$$FLOW_HOME" \
 	DESIGN_CONFIG=$(abspath syn/config.mk) \
 	WORK_HOME=$(SYN_DIR)/$(1) \
-	SK_RTL=$(SYN_RTL) SK_FLIST=$(SYN_RTL)/$(1).f SK_TOP=sk_$(1)_top \
+	SK_RTL=$(SYN_RTL) SK_FLIST=$(SYN_RTL)/$(2).f SK_TOP=$(3) \
 	NUM_CORES=$(SYN_CORES)
 
 # Slow-corner timing of the synthesized netlist
@@ -44,28 +48,37 @@ sk_section $$rpt end
 endef
 export SYN_STA_TCL
 
-.PHONY: synth synth-report
+# Run synthesis and timing for one run (name, file list, top)
+syn_run = echo "synth: $(1): yosys with slang, ASAP7 macros, slow corner"; \
+	mkdir -p $(SYN_DIR)/$(1); \
+	$(call syn_flow,$(1),$(2),$(3)) clean_synth > $(SYN_DIR)/$(1)/clean.log; \
+	$(call syn_flow,$(1),$(2),$(3)) synth > $(SYN_DIR)/$(1)/synth.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/$(1)/synth.log; echo "synth: $(1): synthesis failed"; exit 1; }; \
+	echo "synth: $(1): static timing"; \
+	echo "$$SYN_STA_TCL" > $(SYN_DIR)/$(1)/sta.tcl; \
+	$(call syn_flow,$(1),$(2),$(3)) run RUN_SCRIPT=$(SYN_DIR)/$(1)/sta.tcl RUN_LOG_NAME_STEM=sk_sta \
+	  > $(SYN_DIR)/$(1)/sta.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/$(1)/sta.log; echo "synth: $(1): timing failed"; exit 1; }
 
-# Summarize every build, failing on a missing report
-syn_report = for build in $(SYN_BUILDS); do \
-	  python3 syn/report.py $(SYN_DIR)/$$build/reports/asap7/sk_$${build}_top/base sk_$${build}_top || exit 1; \
-	done
+syn_reports = $(SYN_DIR)/$(1)/reports/asap7/$(2)/base
+
+.PHONY: synth synth-report synth-unit
 
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for build in $(SYN_BUILDS); do \
-	  echo "synth: $$build: yosys with slang, ASAP7 macros, slow corner"; \
-	  mkdir -p $(SYN_DIR)/$$build; \
-	  $(call syn_flow,$${build}) clean_synth > $(SYN_DIR)/$$build/clean.log; \
-	  $(call syn_flow,$${build}) synth > $(SYN_DIR)/$$build/synth.log 2>&1 \
-	    || { tail -n 30 $(SYN_DIR)/$$build/synth.log; echo "synth: $$build: synthesis failed"; exit 1; }; \
-	  echo "synth: $$build: static timing"; \
-	  echo "$$SYN_STA_TCL" > $(SYN_DIR)/$$build/sta.tcl; \
-	  $(call syn_flow,$${build}) run RUN_SCRIPT=$(SYN_DIR)/$$build/sta.tcl RUN_LOG_NAME_STEM=sk_sta \
-	    > $(SYN_DIR)/$$build/sta.log 2>&1 \
-	    || { tail -n 30 $(SYN_DIR)/$$build/sta.log; echo "synth: $$build: timing failed"; exit 1; }; \
+	  $(call syn_run,$${build},$${build},sk_$${build}_top); \
 	done
-	@$(syn_report)
+	@$(MAKE) --no-print-directory synth-report
 
+# Summarize every build, failing on a missing report
 synth-report:
-	@$(syn_report)
+	@fail=0; for build in $(SYN_BUILDS); do \
+	  python3 syn/report.py $(call syn_reports,$${build},sk_$${build}_top) sk_$${build}_top || fail=1; \
+	done; exit $$fail
+
+# Synthesize and time one module of a build, for example make synth-unit SYN_UNIT=sk_gcm_ghash
+synth-unit:
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@$(call syn_run,$(SYN_UNIT),$(SYN_UNIT_LIST),$(SYN_UNIT))
+	@python3 syn/report.py $(call syn_reports,$(SYN_UNIT),$(SYN_UNIT)) $(SYN_UNIT)

@@ -21,7 +21,6 @@ module sk_gcm_aes (
 );
 
   `include "sk_gcm_defs.vh"
-  `include "sk_aes_func.vh"
 
   localparam LAST = SK_GCM_STAGES;
   localparam BLOCK_W = SK_GCM_BLOCK_W;
@@ -130,6 +129,8 @@ module sk_gcm_aes (
       reg  [        BLOCK_W-1:0] key_q;
       reg  [        BLOCK_W-1:0] block0_q;
       reg  [        BLOCK_W-1:0] block1_q;
+      wire [        BLOCK_W-1:0] round0_out;
+      wire [        BLOCK_W-1:0] round1_out;
 
       assign valid_in  = stage_valid[j-1];
       assign load_in   = stage_load[j-1];
@@ -212,10 +213,24 @@ module sk_gcm_aes (
       end
 
       // Run the round on both lanes
+      sk_aes_round u_round0 (
+          .state_in   (block0_in),
+          .key        (key_used),
+          .final_round(j == LAST),
+          .state_out  (round0_out)
+      );
+
+      sk_aes_round u_round1 (
+          .state_in   (block1_in),
+          .key        (key_used),
+          .final_round(j == LAST),
+          .state_out  (round1_out)
+      );
+
       always @(posedge clk) begin
         if (valid_in) begin
-          block0_q <= skip ? block0_in : sk_aes_enc_round(block0_in, key_used, j == LAST);
-          block1_q <= skip ? block1_in : sk_aes_enc_round(block1_in, key_used, j == LAST);
+          block0_q <= skip ? block0_in : round0_out;
+          block1_q <= skip ? block1_in : round1_out;
         end
       end
 

@@ -65,6 +65,11 @@ module sk_gcm_ghash (
   reg                valid_s4;
   reg  [BLOCK_W-1:0] hash_s4;
 
+  // Multiplier outputs
+  wire [BLOCK_W-1:0] x2_times_h;
+  wire [BLOCK_W-1:0] fold_product;
+  wire [BLOCK_W-1:0] length_product;
+
   // Build the length block
   assign meta_length = {32'd0, meta_esn ? AAD_BITS_ESN : AAD_BITS, 47'd0, meta_text_len, 3'd0};
   assign length_now  = tap_first ? meta_length : length_s1;
@@ -117,9 +122,15 @@ module sk_gcm_ghash (
     end
   end
 
+  sk_gf128_mul u_mul_x2 (
+      .a      (x2_s1),
+      .b      (h_s1),
+      .product(x2_times_h)
+  );
+
   always @(posedge clk) begin
     if (valid_s1) begin
-      product_s2 <= sk_gf128_mul(x2_s1, h_s1);
+      product_s2 <= x2_times_h;
       pre_s2     <= first_s1 ? (x1_s1 ^ aad_hash_s1) : x1_s1;
       h_s2       <= h_s1;
       h2_s2      <= h2_s1;
@@ -140,9 +151,15 @@ module sk_gcm_ghash (
     end
   end
 
+  sk_gf128_mul u_mul_fold (
+      .a      ((first_s2 ? {BLOCK_W{1'b0}} : hash_q) ^ pre_s2),
+      .b      (h2_s2),
+      .product(fold_product)
+  );
+
   always @(posedge clk) begin
     if (valid_s2) begin
-      hash_q <= sk_gf128_mul((first_s2 ? {BLOCK_W{1'b0}} : hash_q) ^ pre_s2, h2_s2) ^ product_s2;
+      hash_q <= fold_product ^ product_s2;
     end
     if (valid_s2 & last_s2) begin
       h_s3      <= h_s2;
@@ -159,9 +176,15 @@ module sk_gcm_ghash (
     end
   end
 
+  sk_gf128_mul u_mul_length (
+      .a      (hash_q ^ length_s3),
+      .b      (h_s3),
+      .product(length_product)
+  );
+
   always @(posedge clk) begin
     if (valid_s3) begin
-      hash_s4 <= even_s3 ? sk_gf128_mul(hash_q ^ length_s3, h_s3) : hash_q;
+      hash_s4 <= even_s3 ? length_product : hash_q;
     end
   end
 
