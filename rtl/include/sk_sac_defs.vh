@@ -18,6 +18,7 @@ localparam [1:0] SAC_WR_FLUSH = 2'd2;
 localparam [1:0] SEQ_OP_PKT = 2'd0;
 localparam [1:0] SEQ_OP_FILL = 2'd1;
 localparam [1:0] SEQ_OP_SNAP = 2'd2;
+localparam [1:0] SEQ_OP_FLUSH = 2'd3;
 
 // Descriptor word
 localparam SAC_DSC_HANDLE_LSB = 0;
@@ -32,6 +33,14 @@ localparam SAC_DSC_KIND_LSB = 74;
 localparam SAC_DSC_RSN_LSB = 76;
 localparam SAC_DSC_W = 84;
 
+// Ingress descriptor extension above the egress word
+localparam SAC_DSC_SEQLO_LSB = 84;
+localparam SAC_DSC_IV_LSB = 116;
+localparam SAC_DSC_UDP_BIT = 180;
+localparam SAC_DSC_TLEN_LSB = 181;
+localparam SAC_DSC_EXT_W = 111;
+localparam SAC_DSC_ING_W = 195;
+
 // Context RAM rows in 64-bit words
 localparam SAC_KEY_WORDS = 30;
 localparam SAC_HK_WORDS = 8;
@@ -43,6 +52,7 @@ localparam SAC_ECC_W = 72;
 localparam SAC_PRM_FLAGS_LSB = 0;
 localparam SAC_PRM_SPI_LSB = 32;
 localparam SAC_PRM_SALT_LSB = 64;
+localparam SAC_PRM_NAT_LSB = 96;
 localparam SAC_PRM_LIMITS_LSB = 128;
 
 // Mutable context image, bytes 0xC0 onward

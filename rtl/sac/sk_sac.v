@@ -21,6 +21,10 @@ module sk_sac #(
     input wire [7:0] frm_dsc_tos,
     input wire [1:0] frm_dsc_kind,
     input wire [7:0] frm_dsc_rsn,
+    input wire [31:0] frm_dsc_seq_lo,
+    input wire [63:0] frm_dsc_iv,
+    input wire frm_dsc_udp,
+    input wire [13:0] frm_dsc_text_len,
 
     // Dispatch job
     output wire sac_job_valid,
@@ -50,6 +54,20 @@ module sk_sac #(
     output wire [127:0] job_h,
     output wire [127:0] job_h2,
     output wire [31:0] job_salt,
+    output wire [63:0] job_iv,
+    output wire [7:0] job_line,
+    output wire [15:0] job_nat_adj,
+
+    // Commit requests and verdicts, ingress only
+    input wire frm_cm_valid,
+    output wire seq_cm_ready,
+    input wire frm_cm_commit,
+    input wire [7:0] frm_cm_line,
+    input wire [11:0] frm_cm_sa,
+    input wire [63:0] frm_cm_seq,
+    input wire [13:0] frm_cm_len,
+    output wire seq_cv_valid,
+    output wire seq_cv_ok,
 
     // Context memory
     output wire [3:0] m_axi_awid,
@@ -98,10 +116,15 @@ module sk_sac #(
     // Events and ECC
     output wire sac_evt_valid,
     output wire [63:0] sac_evt_data,
+    output wire [2:0] sac_evt_lost,
     output wire seq_evt_valid,
     output wire [63:0] seq_evt_data,
     output wire [1:0] sac_ecc_corr
 );
+
+  `include "sk_sac_defs.vh"
+
+  localparam DSC_W = (DIRECTION != 0) ? SAC_DSC_ING_W : SAC_DSC_W;
 
   // Cache control to memory side
   wire          ctl_fill_valid;
@@ -116,6 +139,7 @@ module sk_sac #(
   wire [  31:0] mem_fd_flags;
   wire [  31:0] mem_fd_spi;
   wire [  31:0] mem_fd_salt;
+  wire [  15:0] mem_fd_nat;
   wire [ 255:0] mem_fd_limits;
   wire [1919:0] mem_fd_rk;
   wire [ 511:0] mem_fd_hk;
@@ -144,6 +168,11 @@ module sk_sac #(
   wire [  11:0] ctl_sq_sa;
   wire [  13:0] ctl_sq_len;
   wire [ 511:0] ctl_sq_mut;
+  wire [  31:0] ctl_sq_seq_lo;
+  wire [1023:0] ctl_sq_win;
+  wire [1023:0] seq_wr_win;
+  wire          seq_rel_valid;
+  wire [   7:0] seq_rel_line;
   wire          ctl_sq_skip_s3;
   wire          ctl_sq_esn_s3;
   wire [ 255:0] ctl_sq_lim_s3;
@@ -172,7 +201,8 @@ module sk_sac #(
 
   // Cache control
   sk_sac_ctl #(
-      .DIRECTION(DIRECTION)
+      .DIRECTION(DIRECTION),
+      .DSC_W    (DSC_W)
   ) u_ctl (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -188,6 +218,7 @@ module sk_sac #(
       .frm_dsc_tos        (frm_dsc_tos),
       .frm_dsc_kind       (frm_dsc_kind),
       .frm_dsc_rsn        (frm_dsc_rsn),
+      .frm_dsc_ext        ({frm_dsc_text_len, frm_dsc_udp, frm_dsc_iv, frm_dsc_seq_lo}),
       .sac_job_valid      (sac_job_valid),
       .sac_job_ready      (sac_job_ready),
       .job_kind           (job_kind),
@@ -215,6 +246,9 @@ module sk_sac #(
       .job_h              (job_h),
       .job_h2             (job_h2),
       .job_salt           (job_salt),
+      .job_iv             (job_iv),
+      .job_line           (job_line),
+      .job_nat_adj        (job_nat_adj),
       .ctl_fill_valid     (ctl_fill_valid),
       .mem_fill_ready     (mem_fill_ready),
       .ctl_fill_sa        (ctl_fill_sa),
@@ -227,6 +261,7 @@ module sk_sac #(
       .mem_fd_flags       (mem_fd_flags),
       .mem_fd_spi         (mem_fd_spi),
       .mem_fd_salt        (mem_fd_salt),
+      .mem_fd_nat         (mem_fd_nat),
       .mem_fd_limits      (mem_fd_limits),
       .mem_fd_rk          (mem_fd_rk),
       .mem_fd_hk          (mem_fd_hk),
@@ -253,6 +288,8 @@ module sk_sac #(
       .ctl_sq_sa          (ctl_sq_sa),
       .ctl_sq_len         (ctl_sq_len),
       .ctl_sq_mut         (ctl_sq_mut),
+      .ctl_sq_seq_lo      (ctl_sq_seq_lo),
+      .ctl_sq_win         (ctl_sq_win),
       .ctl_sq_skip_s3     (ctl_sq_skip_s3),
       .ctl_sq_esn_s3      (ctl_sq_esn_s3),
       .ctl_sq_lim_s3      (ctl_sq_lim_s3),
@@ -271,6 +308,9 @@ module sk_sac #(
       .seq_wr_line        (seq_wr_line),
       .seq_wr_kind        (seq_wr_kind),
       .seq_wr_mut         (seq_wr_mut),
+      .seq_wr_win         (seq_wr_win),
+      .seq_rel_valid      (seq_rel_valid),
+      .seq_rel_line       (seq_rel_line),
       .seq_renew_valid    (seq_renew_valid),
       .seq_renew_line     (seq_renew_line),
       .evt_cmd_valid      (evt_cmd_valid),
@@ -285,53 +325,126 @@ module sk_sac #(
       .sac_cmd_done_sa    (sac_cmd_done_sa),
       .sac_evt_valid      (sac_evt_valid),
       .sac_evt_data       (sac_evt_data),
+      .sac_evt_lost       (sac_evt_lost),
       .dsp_ecc_corr       (dsp_ecc_corr)
   );
 
   // Sequence state
-  sk_seq #(
-      .DIRECTION (DIRECTION),
-      .LEASE_STEP(LEASE_STEP),
-      .LEASE_LOW (LEASE_LOW)
-  ) u_seq (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .ctl_sq_valid   (ctl_sq_valid),
-      .seq_sq_ready   (seq_sq_ready),
-      .ctl_sq_op      (ctl_sq_op),
-      .ctl_sq_line    (ctl_sq_line),
-      .ctl_sq_sa      (ctl_sq_sa),
-      .ctl_sq_len     (ctl_sq_len),
-      .ctl_sq_mut     (ctl_sq_mut),
-      .ctl_sq_skip_s3 (ctl_sq_skip_s3),
-      .ctl_sq_esn_s3  (ctl_sq_esn_s3),
-      .ctl_sq_lim_s3  (ctl_sq_lim_s3),
-      .ctl_sq_qline   (ctl_sq_qline),
-      .seq_sq_blocked (seq_sq_blocked),
-      .seq_res_valid  (seq_res_valid),
-      .seq_res_skip   (seq_res_skip),
-      .seq_res_drop   (seq_res_drop),
-      .seq_res_rsn    (seq_res_rsn),
-      .seq_res_fault  (seq_res_fault),
-      .seq_res_seq    (seq_res_seq),
-      .seq_snap_fail  (seq_snap_fail),
-      .seq_snap_sa    (seq_snap_sa),
-      .seq_wr_valid   (seq_wr_valid),
-      .mem_wr_ready   (mem_wr_ready),
-      .seq_wr_sa      (seq_wr_sa),
-      .seq_wr_line    (seq_wr_line),
-      .seq_wr_kind    (seq_wr_kind),
-      .seq_wr_mut     (seq_wr_mut),
-      .seq_renew_valid(seq_renew_valid),
-      .seq_renew_line (seq_renew_line),
-      .mem_wd_valid   (mem_wd_valid),
-      .mem_wd_line    (mem_wd_line),
-      .mem_wd_kind    (mem_wd_kind),
-      .mem_wd_err     (mem_wd_err),
-      .seq_evt_valid  (seq_evt_valid),
-      .seq_evt_data   (seq_evt_data),
-      .seq_ecc_corr   (seq_ecc_corr)
-  );
+  generate
+    if (DIRECTION == 0) begin : g_seq_eg
+    sk_seq #(
+        .DIRECTION (DIRECTION),
+        .LEASE_STEP(LEASE_STEP),
+        .LEASE_LOW (LEASE_LOW)
+    ) u_seq (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctl_sq_valid   (ctl_sq_valid),
+        .seq_sq_ready   (seq_sq_ready),
+        .ctl_sq_op      (ctl_sq_op),
+        .ctl_sq_line    (ctl_sq_line),
+        .ctl_sq_sa      (ctl_sq_sa),
+        .ctl_sq_len     (ctl_sq_len),
+        .ctl_sq_mut     (ctl_sq_mut),
+        .ctl_sq_skip_s3 (ctl_sq_skip_s3),
+        .ctl_sq_esn_s3  (ctl_sq_esn_s3),
+        .ctl_sq_lim_s3  (ctl_sq_lim_s3),
+        .ctl_sq_qline   (ctl_sq_qline),
+        .seq_sq_blocked (seq_sq_blocked),
+        .seq_res_valid  (seq_res_valid),
+        .seq_res_skip   (seq_res_skip),
+        .seq_res_drop   (seq_res_drop),
+        .seq_res_rsn    (seq_res_rsn),
+        .seq_res_fault  (seq_res_fault),
+        .seq_res_seq    (seq_res_seq),
+        .seq_snap_fail  (seq_snap_fail),
+        .seq_snap_sa    (seq_snap_sa),
+        .seq_wr_valid   (seq_wr_valid),
+        .mem_wr_ready   (mem_wr_ready),
+        .seq_wr_sa      (seq_wr_sa),
+        .seq_wr_line    (seq_wr_line),
+        .seq_wr_kind    (seq_wr_kind),
+        .seq_wr_mut     (seq_wr_mut),
+        .seq_renew_valid(seq_renew_valid),
+        .seq_renew_line (seq_renew_line),
+        .mem_wd_valid   (mem_wd_valid),
+        .mem_wd_line    (mem_wd_line),
+        .mem_wd_kind    (mem_wd_kind),
+        .mem_wd_err     (mem_wd_err),
+        .seq_evt_valid  (seq_evt_valid),
+        .seq_evt_data   (seq_evt_data),
+        .seq_ecc_corr   (seq_ecc_corr)
+    );
+
+      assign seq_wr_win    = {1024{1'b0}};
+      assign seq_rel_valid = 1'b0;
+      assign seq_rel_line  = 8'd0;
+      assign seq_cm_ready  = 1'b0;
+      assign seq_cv_valid  = 1'b0;
+      assign seq_cv_ok     = 1'b0;
+
+      wire unused_ing = &{1'b0, ctl_sq_win, ctl_sq_seq_lo, frm_cm_valid, frm_cm_commit,
+                         frm_cm_line, frm_cm_sa, frm_cm_seq, frm_cm_len};
+    end else begin : g_seq_ing
+    sk_seq_ing #(
+        .DIRECTION (DIRECTION),
+        .LEASE_STEP(LEASE_STEP),
+        .LEASE_LOW (LEASE_LOW)
+    ) u_seq (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .ctl_sq_valid   (ctl_sq_valid),
+        .seq_sq_ready   (seq_sq_ready),
+        .ctl_sq_op      (ctl_sq_op),
+        .ctl_sq_line    (ctl_sq_line),
+        .ctl_sq_sa      (ctl_sq_sa),
+        .ctl_sq_len     (ctl_sq_len),
+        .ctl_sq_mut     (ctl_sq_mut),
+        .ctl_sq_win     (ctl_sq_win),
+        .ctl_sq_seq_lo  (ctl_sq_seq_lo),
+        .ctl_sq_skip_s3 (ctl_sq_skip_s3),
+        .ctl_sq_esn_s3  (ctl_sq_esn_s3),
+        .ctl_sq_lim_s3  (ctl_sq_lim_s3),
+        .ctl_sq_qline   (ctl_sq_qline),
+        .seq_sq_blocked (seq_sq_blocked),
+        .seq_res_valid  (seq_res_valid),
+        .seq_res_skip   (seq_res_skip),
+        .seq_res_drop   (seq_res_drop),
+        .seq_res_rsn    (seq_res_rsn),
+        .seq_res_fault  (seq_res_fault),
+        .seq_res_seq    (seq_res_seq),
+        .seq_snap_fail  (seq_snap_fail),
+        .seq_snap_sa    (seq_snap_sa),
+        .seq_wr_valid   (seq_wr_valid),
+        .mem_wr_ready   (mem_wr_ready),
+        .seq_wr_sa      (seq_wr_sa),
+        .seq_wr_line    (seq_wr_line),
+        .seq_wr_kind    (seq_wr_kind),
+        .seq_wr_mut     (seq_wr_mut),
+        .seq_wr_win     (seq_wr_win),
+        .seq_renew_valid(seq_renew_valid),
+        .seq_renew_line (seq_renew_line),
+        .mem_wd_valid   (mem_wd_valid),
+        .mem_wd_line    (mem_wd_line),
+        .mem_wd_kind    (mem_wd_kind),
+        .mem_wd_err     (mem_wd_err),
+        .seq_evt_valid  (seq_evt_valid),
+        .seq_evt_data   (seq_evt_data),
+        .seq_ecc_corr   (seq_ecc_corr),
+        .frm_cm_valid   (frm_cm_valid),
+        .seq_cm_ready   (seq_cm_ready),
+        .frm_cm_commit  (frm_cm_commit),
+        .frm_cm_line    (frm_cm_line),
+        .frm_cm_sa      (frm_cm_sa),
+        .frm_cm_seq     (frm_cm_seq),
+        .frm_cm_len     (frm_cm_len),
+        .seq_cv_valid   (seq_cv_valid),
+        .seq_cv_ok      (seq_cv_ok),
+        .seq_rel_valid  (seq_rel_valid),
+        .seq_rel_line   (seq_rel_line)
+    );
+    end
+  endgenerate
 
   // Context memory master
   sk_sac_mem #(
@@ -381,6 +494,7 @@ module sk_sac #(
       .mem_fd_flags  (mem_fd_flags),
       .mem_fd_spi    (mem_fd_spi),
       .mem_fd_salt   (mem_fd_salt),
+      .mem_fd_nat    (mem_fd_nat),
       .mem_fd_limits (mem_fd_limits),
       .mem_fd_rk     (mem_fd_rk),
       .mem_fd_hk     (mem_fd_hk),

@@ -1,6 +1,8 @@
 // SA cache commands and SA maps
 
-module sk_sac_cmd (
+module sk_sac_cmd #(
+    parameter DIRECTION = 0
+) (
     input wire clk,
     input wire rst_n,
 
@@ -21,21 +23,44 @@ module sk_sac_cmd (
     output wire        map_installed,
     output wire        map_faulted,
 
-    // Probe of the command's own SA
-    output reg  [11:0] cmd_sa,
-    input  wire        cmd_probe_hit,
-    input  wire [ 7:0] cmd_probe_line,
-    input  wire        cmd_line_quiet,
-    input  wire        cmd_line_bad,
+    // Map change made by a command, for the descriptor under lookup
+    output wire cmd_map_valid,
+    output wire cmd_map_installed,
+    output wire cmd_map_faulted,
+
+    // Lookup state and the ways of the command's own set
     input  wire        lk_idle,
+    input  wire [11:0] lk_sa,
+    output reg  [11:0] cmd_sa,
+    input  wire [ 3:0] ln_cmd_valid,
+    input  wire [23:0] ln_cmd_tag,
+
+    // State of the command's line, which counts as bad when it holds a fault or a failed fill
+    output reg  [7:0] cmd_line,
+    input  wire       cmd_line_valid,
+    input  wire [5:0] cmd_line_tag,
+    input  wire       cmd_line_idle,
+    input  wire       cmd_line_unused,
+    input  wire       cmd_line_unparked,
+    input  wire       cmd_line_wr_busy,
+    input  wire       cmd_line_bad,
+    input  wire [8:0] cmd_line_pcnt,
+    input  wire       cmd_line_pop,
 
     // Line actions
-    output wire       cmd_hold,
-    output wire       cmd_snap_req,
-    output reg  [7:0] cmd_line,
-    input  wire       dsp_sn_take,
-    output wire       cmd_free_valid,
-    output wire [7:0] cmd_free_line,
+    output wire cmd_pin_valid,
+    output wire cmd_pin_park,
+    output wire cmd_replay_stop,
+    output wire cmd_snap_req,
+    output wire cmd_snap_flush,
+    output wire cmd_snap_zero,
+    input  wire dsp_sn_take,
+    output wire cmd_free_valid,
+    output wire cmd_drop_valid,
+    output wire cmd_fill_req,
+    input  wire lk_fill_req,
+    input  wire mem_fill_ready,
+    input  wire snap_clear,
 
     // Writes toward host memory
     input wire        wr_take,
@@ -53,21 +78,27 @@ module sk_sac_cmd (
     input wire        fd_flt_valid,
     input wire [11:0] fd_flt_sa,
 
-    // SA fault events
+    // SA fault events, and the number lost to a full queue
     output reg        sac_evt_valid,
-    output reg [63:0] sac_evt_data
+    output reg [63:0] sac_evt_data,
+    output reg [ 2:0] sac_evt_lost
 );
 
   `include "sk_defs.vh"
   `include "sk_sac_defs.vh"
 
   // Command phases
-  localparam [2:0] CMD_IDLE = 3'd0;
-  localparam [2:0] CMD_HOLD = 3'd1;
-  localparam [2:0] CMD_SNAP = 3'd2;
-  localparam [2:0] CMD_WB = 3'd3;
-  localparam [2:0] CMD_WBD = 3'd4;
-  localparam [2:0] CMD_DONE = 3'd5;
+  localparam [3:0] CMD_IDLE = 4'd0;
+  localparam [3:0] CMD_PROBE = 4'd1;
+  localparam [3:0] CMD_WAIT = 4'd2;
+  localparam [3:0] CMD_REFILL = 4'd3;
+  localparam [3:0] CMD_SNAP = 4'd4;
+  localparam [3:0] CMD_WB = 4'd5;
+  localparam [3:0] CMD_WBD = 4'd6;
+  localparam [3:0] CMD_RELEASE = 4'd7;
+  localparam [3:0] CMD_DONE = 4'd8;
+
+  localparam TAG_W = SK_SA_W - SK_SET_W;
 
   // Fault event queue
   localparam FQ_DEPTH = 8;
@@ -80,11 +111,14 @@ module sk_sac_cmd (
   reg     [     SK_SA_NUM-1:0] installed;
   reg     [     SK_SA_NUM-1:0] faulted;
 
-  reg     [               2:0] cmd_phase;
+  reg     [               3:0] cmd_phase;
   reg     [               3:0] cmd_op;
   reg     [               7:0] cmd_tag;
   reg     [               7:0] cmd_status;
   reg     [               7:0] cmd_ticket;
+  reg                          cmd_keep_load;
+  reg     [     SAC_CNT_W-1:0] cmd_keep;
+  wire    [     SAC_CNT_W-1:0] cmd_keep_now;
   reg     [               7:0] wr_issue_cnt;
   reg     [               7:0] wr_done_cnt;
 
@@ -93,31 +127,97 @@ module sk_sac_cmd (
   reg     [      FQ_PTR_W-1:0] fq_rp;
   reg     [        FQ_PTR_W:0] fq_count;
 
-  wire                         cmd_free;
-  wire                         cmd_install_now;
-  wire                         cmd_uninstall_now;
+  reg     [       SK_WAYS-1:0] cmd_hitv;
+  reg     [               1:0] cmd_way;
+  wire                         cmd_probe_go;
+  wire                         cmd_probe_hit;
+  wire                         cmd_is_install;
+  wire                         cmd_is_uninstall;
+  wire                         cmd_is_invalidate;
+  wire                         cmd_is_flush;
+  wire                         cmd_keeps_list;
+  wire                         cmd_release;
+  wire                         cmd_own_line;
+  wire                         cmd_settled;
+  wire                         cmd_fill_take;
   wire    [        FQ_SRC-1:0] flt_valid;
   wire    [FQ_SRC*SK_SA_W-1:0] flt_sa;
   reg     [        FQ_SRC-1:0] flt_new;
   reg     [        FQ_PTR_W:0] flt_pushes;
+  reg     [               2:0] flt_lost;
+
+  // Probe the command's own set
+  always @(*) begin
+    cmd_way = 2'd0;
+    for (i = SK_WAYS - 1; i >= 0; i = i - 1) begin
+      cmd_hitv[i] = ln_cmd_valid[i] && (ln_cmd_tag[TAG_W*i+:TAG_W] == cmd_sa[SK_SA_W-1:SK_SET_W]);
+      if (cmd_hitv[i]) begin
+        cmd_way = i[1:0];
+      end
+    end
+  end
+
+  assign cmd_probe_hit = |cmd_hitv;
 
   assign map_installed = installed[lk_query_sa];
   assign map_faulted = faulted[lk_query_sa];
 
-  // A command holds the lookup until its line is settled
-  assign cmd_hold = (cmd_phase == CMD_HOLD) || (cmd_phase == CMD_SNAP);
-  assign cmd_free = (cmd_phase == CMD_HOLD) && lk_idle &&
-      (fq_count == {(FQ_PTR_W + 1) {1'b0}}) && (!cmd_probe_hit || cmd_line_quiet);
-  assign cmd_install_now = cmd_free && (cmd_op == SK_CMD_INSTALL);
-  assign cmd_uninstall_now = cmd_free && (cmd_op == SK_CMD_UNINSTALL) &&
-      (!cmd_probe_hit || cmd_line_bad);
+  assign cmd_is_install = (cmd_op == SK_CMD_INSTALL);
+  assign cmd_is_uninstall = (cmd_op == SK_CMD_UNINSTALL);
+  assign cmd_is_invalidate = (cmd_op == SK_CMD_INVALIDATE);
+  assign cmd_is_flush = (cmd_op == SK_CMD_FLUSH);
+
+  // Install and invalidate stop the line and keep the descriptors parked on it for a new fill
+  assign cmd_keeps_list = cmd_is_install || cmd_is_invalidate;
+
+  // Probe once no earlier fault event is waiting and the lookup holds no descriptor of the
+  // SA, so that the probe sees every line the lookup has allocated for it
+  assign cmd_probe_go = (cmd_phase == CMD_PROBE) && (fq_count == {(FQ_PTR_W + 1) {1'b0}}) &&
+      (lk_idle || (lk_sa != cmd_sa));
+
+  // Change the map at the probe, and pass the change to a descriptor taken in that cycle
+  assign cmd_map_valid = cmd_probe_go && (cmd_is_install || cmd_is_uninstall);
+  assign cmd_map_installed = cmd_is_install;
+  assign cmd_map_faulted = cmd_is_install ? 1'b0 : faulted[cmd_sa];
+
+  // The line can leave the SA while the command waits, when a failed fill has replayed
+  // its drops or a faulted line has drained, and in the probe cycle to a victim choice
+  assign cmd_own_line = cmd_line_valid && (cmd_line_tag == cmd_sa[SK_SA_W-1:SK_SET_W]);
+
+  // A settled line has no fill, replay or lease write. Install, invalidate and uninstall
+  // also wait for the dispatched packets, and an uninstall lets the parked ones replay.
+  assign cmd_settled = cmd_line_idle && !cmd_line_wr_busy && (cmd_is_flush || cmd_line_unused) &&
+      (cmd_keeps_list || cmd_line_unparked);
+
+  // Pin the line against eviction until the command is done with it
+  assign cmd_pin_valid = (cmd_phase == CMD_WAIT) || (cmd_phase == CMD_SNAP) ||
+      (cmd_keeps_list && ((cmd_phase == CMD_WB) || (cmd_phase == CMD_WBD) ||
+                          (cmd_phase == CMD_RELEASE) || (cmd_phase == CMD_REFILL)));
+  assign cmd_pin_park = cmd_pin_valid && cmd_keeps_list && cmd_own_line;
+
+  // Descriptors parked before the line stopped still replay, so that commands in a row
+  // cannot hold a parked list back for good. Count them from the first cycle of the wait
+  // and stop the replay walker once they are gone.
+  assign cmd_keep_now = cmd_keep_load ? cmd_line_pcnt : cmd_keep;
+  assign cmd_replay_stop = cmd_pin_park && (cmd_keep_now == {SAC_CNT_W{1'b0}});
+
   assign cmd_snap_req = (cmd_phase == CMD_SNAP);
+  assign cmd_snap_flush = cmd_is_flush;
+  assign cmd_snap_zero = cmd_is_invalidate;
+  assign cmd_fill_req = (cmd_phase == CMD_REFILL);
+  assign cmd_fill_take = cmd_fill_req && mem_fill_ready;
   assign sac_cmd_ready = run_q && (cmd_phase == CMD_IDLE);
 
-  // Free the line now, or once its snapshot is taken
-  assign cmd_free_valid = ((cmd_install_now || cmd_uninstall_now) && cmd_probe_hit) ||
-      (cmd_snap_req && dsp_sn_take);
-  assign cmd_free_line = cmd_snap_req ? cmd_line : cmd_probe_line;
+  // Release a stopped line: free it, refill it for the parked descriptors, or replay them as
+  // drops when the SA is no longer installed. An install releases once the line settles,
+  // as does an invalidate of a faulted line, and an invalidate otherwise after its write-back.
+  assign cmd_release = cmd_own_line && (cmd_phase == CMD_RELEASE);
+
+  // An uninstall frees a faulted line at once, and any other line when its snapshot is taken
+  assign cmd_free_valid = (cmd_release && cmd_line_unparked) ||
+      ((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_settled && cmd_is_uninstall &&
+       cmd_line_bad) || (cmd_snap_req && dsp_sn_take && cmd_is_uninstall);
+  assign cmd_drop_valid = cmd_release && !cmd_line_unparked && !installed[cmd_sa];
 
   // Fault sources: dispatch, write done, fill done and lost snapshots
   assign flt_valid = {seq_snap_fail, fd_flt_valid, mem_wd_valid && mem_wd_err, dsp_flt_valid};
@@ -140,10 +240,12 @@ module sk_sac_cmd (
       end
     end
 
-    // Drop the event rather than overrun the queue
+    // Count an event as lost rather than overrun the queue. The SA is faulted either way.
+    flt_lost = 3'd0;
     for (i = 0; i < FQ_SRC; i = i + 1) begin
-      if (fq_count + flt_pushes == FQ_DEPTH[FQ_PTR_W:0]) begin
+      if (flt_new[i] && (fq_count + flt_pushes == FQ_DEPTH[FQ_PTR_W:0])) begin
         flt_new[i] = 1'b0;
+        flt_lost   = flt_lost + 3'd1;
       end
       flt_pushes = flt_pushes + {{FQ_PTR_W{1'b0}}, flt_new[i]};
     end
@@ -174,6 +276,8 @@ module sk_sac_cmd (
       cmd_status <= 8'd0;
       cmd_line <= {SK_LINE_W{1'b0}};
       cmd_ticket <= 8'd0;
+      cmd_keep_load <= 1'b0;
+      cmd_keep <= {SAC_CNT_W{1'b0}};
       wr_issue_cnt <= 8'd0;
       wr_done_cnt <= 8'd0;
       sac_cmd_done <= 1'b0;
@@ -186,6 +290,7 @@ module sk_sac_cmd (
       fq_count <= {(FQ_PTR_W + 1) {1'b0}};
       sac_evt_valid <= 1'b0;
       sac_evt_data <= 64'd0;
+      sac_evt_lost <= 3'd0;
     end else begin
       run_q <= 1'b1;
 
@@ -197,6 +302,10 @@ module sk_sac_cmd (
         wr_done_cnt <= wr_done_cnt + 8'd1;
       end
 
+      // Count down the descriptors that replay before the line stops
+      cmd_keep_load <= (cmd_phase == CMD_PROBE) && cmd_probe_go && cmd_probe_hit;
+      cmd_keep <= cmd_keep_now - {{(SAC_CNT_W - 1) {1'b0}}, cmd_line_pop};
+
       // Command phases
       sac_cmd_done <= 1'b0;
       case (cmd_phase)
@@ -206,38 +315,68 @@ module sk_sac_cmd (
             cmd_sa <= evt_cmd_sa;
             cmd_tag <= evt_cmd_tag;
             cmd_status <= SK_CST_OK;
-            if (evt_cmd_op == SK_CMD_INSTALL || evt_cmd_op == SK_CMD_UNINSTALL) begin
-              cmd_phase <= CMD_HOLD;
+            // The ingress sequence unit takes no flush snapshot yet
+            if (evt_cmd_op == SK_CMD_INSTALL || evt_cmd_op == SK_CMD_UNINSTALL ||
+                evt_cmd_op == SK_CMD_INVALIDATE ||
+                (evt_cmd_op == SK_CMD_FLUSH && DIRECTION == 0)) begin
+              cmd_phase <= CMD_PROBE;
             end else begin
               cmd_status <= SK_CST_BAD_OP;
               cmd_phase  <= CMD_DONE;
             end
           end
         end
-        CMD_HOLD: begin
-          cmd_line <= cmd_probe_line;
-          if (cmd_install_now) begin
-            installed[cmd_sa] <= 1'b1;
-            faulted[cmd_sa] <= 1'b0;
+        CMD_PROBE: begin
+          cmd_line <= {cmd_sa[SK_SET_W-1:0], cmd_way};
+          if (cmd_probe_go) begin
+            if (cmd_map_valid) begin
+              installed[cmd_sa] <= cmd_map_installed;
+              faulted[cmd_sa]   <= cmd_map_faulted;
+            end
+            cmd_phase <= cmd_probe_hit ? CMD_WAIT : CMD_DONE;
+          end
+        end
+        CMD_WAIT: begin
+          if (!cmd_own_line) begin
             cmd_phase <= CMD_DONE;
-          end else if (cmd_uninstall_now) begin
-            installed[cmd_sa] <= 1'b0;
+          end else if (cmd_settled) begin
+            if (cmd_is_install || (cmd_is_invalidate && cmd_line_bad)) begin
+              cmd_phase <= CMD_RELEASE;
+            end else if (cmd_free_valid) begin
+              cmd_phase <= CMD_DONE;
+            end else if (cmd_is_flush && cmd_line_bad) begin
+              // A faulted line is never written, so the flush cannot save the state
+              cmd_status <= SK_CST_AXI_ERROR;
+              cmd_phase  <= CMD_DONE;
+            end else begin
+              cmd_phase <= CMD_SNAP;
+            end
+          end
+        end
+        CMD_RELEASE: begin
+          if (!cmd_own_line || cmd_free_valid || cmd_drop_valid) begin
             cmd_phase <= CMD_DONE;
-          end else if (cmd_free && cmd_op == SK_CMD_UNINSTALL) begin
-            cmd_phase <= CMD_SNAP;
+          end else if (!lk_fill_req && snap_clear) begin
+            // Leave the fill channel to a request the lookup is already making
+            cmd_phase <= CMD_REFILL;
+          end
+        end
+        CMD_REFILL: begin
+          if (cmd_fill_take) begin
+            cmd_phase <= CMD_DONE;
           end
         end
         CMD_SNAP: begin
           if (dsp_sn_take) begin
-            installed[cmd_sa] <= 1'b0;
             cmd_phase <= CMD_WB;
           end
         end
         CMD_WB: begin
           if (seq_snap_fail && seq_snap_sa == cmd_sa) begin
             cmd_status <= SK_CST_AXI_ERROR;
-            cmd_phase  <= CMD_DONE;
-          end else if (wr_take && wr_kind == SAC_WR_EVICT && wr_sa == cmd_sa) begin
+            cmd_phase  <= cmd_is_invalidate ? CMD_RELEASE : CMD_DONE;
+          end else if (wr_take && wr_sa == cmd_sa &&
+                       wr_kind == (cmd_is_flush ? SAC_WR_FLUSH : SAC_WR_EVICT)) begin
             cmd_ticket <= wr_issue_cnt;
             cmd_phase  <= CMD_WBD;
           end
@@ -247,7 +386,7 @@ module sk_sac_cmd (
             if (mem_wd_err) begin
               cmd_status <= SK_CST_AXI_ERROR;
             end
-            cmd_phase <= CMD_DONE;
+            cmd_phase <= cmd_is_invalidate ? CMD_RELEASE : CMD_DONE;
           end
         end
         default: begin
@@ -261,27 +400,18 @@ module sk_sac_cmd (
       endcase
 
       // Fault the SAs named this cycle, after any command on them
-      if (flt_valid[0]) begin
-        installed[dsp_flt_sa] <= 1'b0;
-        faulted[dsp_flt_sa]   <= 1'b1;
-      end
-      if (flt_valid[1]) begin
-        installed[mem_wd_sa] <= 1'b0;
-        faulted[mem_wd_sa]   <= 1'b1;
-      end
-      if (flt_valid[2]) begin
-        installed[fd_flt_sa] <= 1'b0;
-        faulted[fd_flt_sa]   <= 1'b1;
-      end
-      if (flt_valid[3]) begin
-        installed[seq_snap_sa] <= 1'b0;
-        faulted[seq_snap_sa]   <= 1'b1;
+      for (i = 0; i < FQ_SRC; i = i + 1) begin
+        if (flt_valid[i]) begin
+          installed[flt_sa[SK_SA_W*i+:SK_SA_W]] <= 1'b0;
+          faulted[flt_sa[SK_SA_W*i+:SK_SA_W]]   <= 1'b1;
+        end
       end
 
       // Send one queued event a cycle
       fq_wp <= fq_wp + flt_pushes[FQ_PTR_W-1:0];
       sac_evt_valid <= (fq_count != {(FQ_PTR_W + 1) {1'b0}});
       sac_evt_data <= {SK_EVT_SA_FAULT, 4'd0, fq_mem[fq_rp], 40'd0};
+      sac_evt_lost <= flt_lost;
       if (fq_count != {(FQ_PTR_W + 1) {1'b0}}) begin
         fq_rp <= fq_rp + 1'b1;
       end

@@ -23,11 +23,13 @@ module sk_sac_dispatch #(
     input  wire [      7:0] lq_line,
     input  wire [DSC_W-1:0] lq_desc,
 
-    // Snapshot request
+    // Snapshot request, as an eviction or a flush, and a key wipe for an invalidate
     input  wire        sn_valid,
     output wire        dsp_sn_take,
     input  wire [ 7:0] sn_line,
     input  wire [11:0] sn_sa,
+    input  wire        sn_flush,
+    input  wire        sn_zero,
 
     // Fill done
     input  wire          mem_fd_valid,
@@ -38,6 +40,7 @@ module sk_sac_dispatch #(
     input  wire [  31:0] mem_fd_flags,
     input  wire [  31:0] mem_fd_spi,
     input  wire [  31:0] mem_fd_salt,
+    input  wire [  15:0] mem_fd_nat,
     input  wire [ 255:0] mem_fd_limits,
     input  wire [1919:0] mem_fd_rk,
     input  wire [ 511:0] mem_fd_hk,
@@ -52,6 +55,7 @@ module sk_sac_dispatch #(
     output wire [ 11:0] ctl_sq_sa,
     output wire [ 13:0] ctl_sq_len,
     output wire [511:0] ctl_sq_mut,
+    output wire [ 31:0] ctl_sq_seq_lo,
     output wire         ctl_sq_skip_s3,
     output wire         ctl_sq_esn_s3,
     output wire [255:0] ctl_sq_lim_s3,
@@ -92,6 +96,9 @@ module sk_sac_dispatch #(
     output wire [ 127:0] job_h,
     output wire [ 127:0] job_h2,
     output wire [  31:0] job_salt,
+    output wire [  63:0] job_iv,
+    output wire [   7:0] job_line,
+    output wire [  15:0] job_nat_adj,
 
     // Line release, fault and ECC reports
     output wire        dsp_rel_valid,
@@ -141,11 +148,11 @@ module sk_sac_dispatch #(
   reg  [SK_LINE_W-1:0] line_d3;
   reg  [SK_LINE_W-1:0] line_d4;
   reg  [SK_LINE_W-1:0] line_d5;
-  reg  [SAC_DSC_W-1:0] desc_d1;
-  reg  [SAC_DSC_W-1:0] desc_d2;
-  reg  [SAC_DSC_W-1:0] desc_d3;
-  reg  [SAC_DSC_W-1:0] desc_d4;
-  reg  [SAC_DSC_W-1:0] desc_d5;
+  reg  [    DSC_W-1:0] desc_d1;
+  reg  [    DSC_W-1:0] desc_d2;
+  reg  [    DSC_W-1:0] desc_d3;
+  reg  [    DSC_W-1:0] desc_d4;
+  reg  [    DSC_W-1:0] desc_d5;
   reg  [  ALL_ROW-1:0] row_d2;
   reg  [    ALL_W-1:0] ctx_d3;
   reg  [          3:0] corr_d3;
@@ -170,6 +177,7 @@ module sk_sac_dispatch #(
   wire [    ALL_W-1:0] fill_plain;
   wire [          3:0] scrub_ram;
   wire                 scrub_now;
+  wire                 zero_now;
 
   // Decode
   wire [    ALL_W-1:0] dec_data;
@@ -189,7 +197,7 @@ module sk_sac_dispatch #(
   wire                 pick_cache;
   wire                 pick_bad;
   wire [SK_LINE_W-1:0] pick_line;
-  wire [SAC_DSC_W-1:0] pick_desc;
+  wire [    DSC_W-1:0] pick_desc;
   wire                 pick_read;
 
   // Context fields at stage 3
@@ -244,20 +252,31 @@ module sk_sac_dispatch #(
 
   // Sequence operation
   assign ctl_sq_valid = (fd_go & mem_fd_good) | sn_go | pick_read;
-  assign ctl_sq_op = fd_go ? SEQ_OP_FILL : (sn_go ? SEQ_OP_SNAP : SEQ_OP_PKT);
+  assign ctl_sq_op = fd_go ? SEQ_OP_FILL :
+      (sn_go ? (sn_flush ? SEQ_OP_FLUSH : SEQ_OP_SNAP) : SEQ_OP_PKT);
   assign ctl_sq_line = fd_go ? mem_fd_line : (sn_go ? sn_line : pick_line);
   assign ctl_sq_sa = fd_go ? mem_fd_sa : (sn_go ? sn_sa : pick_desc[SAC_DSC_SA_LSB+:SK_SA_W]);
   assign ctl_sq_len = pick_desc[SAC_DSC_LEN_LSB+:SK_LEN_W];
   assign ctl_sq_mut = mem_fd_mut;
 
-  // Context RAM port, shared by scrub, fill and dispatch reads
+  // Context RAM port, shared by scrub, fill, key wipe and dispatch reads. A snapshot uses
+  // no context RAM, so an invalidate's wipe of the key and hash-key rows rides along.
   assign fill_plain = {
-    mem_fd_tpl, mem_fd_limits, 32'd0, mem_fd_salt, mem_fd_spi, mem_fd_flags, mem_fd_hk, mem_fd_rk
+    mem_fd_tpl,
+    mem_fd_limits,
+    16'd0,
+    mem_fd_nat,
+    mem_fd_salt,
+    mem_fd_spi,
+    mem_fd_flags,
+    mem_fd_hk,
+    mem_fd_rk
   };
-  assign ram_plain = scrub_now ? ctx_d3 : fill_plain;
-  assign ram_en = scrub_now | (fd_go & mem_fd_good) | pick_read;
-  assign ram_we = scrub_now | fd_go;
-  assign ram_addr = scrub_now ? line_d3 : (fd_go ? mem_fd_line : pick_line);
+  assign zero_now = sn_go & sn_zero;
+  assign ram_plain = scrub_now ? ctx_d3 : (zero_now ? {ALL_W{1'b0}} : fill_plain);
+  assign ram_en = scrub_now | (fd_go & mem_fd_good) | pick_read | zero_now;
+  assign ram_we = scrub_now | fd_go | zero_now;
+  assign ram_addr = scrub_now ? line_d3 : (fd_go ? mem_fd_line : (zero_now ? sn_line : pick_line));
 
   // Encode, store and decode every 64-bit word
   genvar gw;
@@ -319,7 +338,7 @@ module sk_sac_dispatch #(
       .ADDR_W(SK_LINE_W)
   ) u_prm_ram (
       .clk  (clk),
-      .en   (ram_en & (~scrub_now | scrub_ram[2])),
+      .en   (ram_en & (~scrub_now | scrub_ram[2]) & ~zero_now),
       .we   (ram_we),
       .addr (ram_addr),
       .wdata(ram_wdata[KEY_ROW+HK_ROW+:PRM_ROW]),
@@ -333,7 +352,7 @@ module sk_sac_dispatch #(
       .ADDR_W(SK_LINE_W)
   ) u_tpl_ram (
       .clk  (clk),
-      .en   (ram_en & (~scrub_now | scrub_ram[3])),
+      .en   (ram_en & (~scrub_now | scrub_ram[3]) & ~zero_now),
       .we   (ram_we),
       .addr (ram_addr),
       .wdata(ram_wdata[KEY_ROW+HK_ROW+PRM_ROW+:TPL_ROW]),
@@ -396,7 +415,8 @@ module sk_sac_dispatch #(
   assign dsc_process_d5 = (desc_d5[SAC_DSC_KIND_LSB+:2] == SK_KIND_PROCESS);
   assign fault_d5 = v_d[5] & rd_d[5] & (unc_d5 | (seq_res_valid & seq_res_fault));
   assign pad_d5 = 2'd2 - plain_d5[1:0];
-  assign text_d5 = plain_d5 + {12'd0, pad_d5} + 14'd2;
+  wire [SK_LEN_W-1:0] eg_text_d5 = plain_d5 + {12'd0, pad_d5} + 14'd2;
+  wire                udp_d5;
 
   assign kind_d5 = (!cache_d[5]) ? desc_d5[SAC_DSC_KIND_LSB+:2] :
       (bad_d5 | fault_d5 | flags_d5[SK_FLG_CBC] | seq_res_drop) ? SK_KIND_DROP :
@@ -423,7 +443,7 @@ module sk_sac_dispatch #(
     desc_d5[SAC_DSC_ORD_LSB+:SK_ORD_W],
     flags_d5[SK_FLG_TUNNEL],
     flags_d5[SK_FLG_OUTER_V6],
-    flags_d5[SK_FLG_UDP],
+    udp_d5,
     flags_d5[SK_FLG_ESN],
     flags_d5[SK_FLG_DSCP_SET],
     ctx_d5[KEY_W+HK_W+SAC_PRM_SPI_LSB+:32],
@@ -488,8 +508,49 @@ module sk_sac_dispatch #(
 
   // In egress a job carries its keys, template and number, so the packet needs
   // nothing more from its line once the job is taken, and the line is released here.
-  assign dsp_rel_valid = job_pop & out_cache;
+  // In ingress a processed packet counts on its line until its commit is written, and
+  // sk_seq_ing releases it.
+  assign dsp_rel_valid = job_pop & out_cache & ((DIRECTION == 0) | (job_kind != SK_KIND_PROCESS));
   assign dsp_rel_line = out_line;
+  assign job_line = out_line;
+
+  // Ingress job fields, queued beside the job
+  generate
+    if (DIRECTION != 0) begin : g_ing_job
+      assign ctl_sq_seq_lo = pick_desc[SAC_DSC_SEQLO_LSB+:32];
+      assign text_d5 = desc_d5[SAC_DSC_TLEN_LSB+:SK_LEN_W];
+      assign udp_d5 = desc_d5[SAC_DSC_UDP_BIT];
+
+      wire [2:0] ext_count;
+      wire       ext_in_ready;
+      wire       ext_valid;
+
+      sk_fifo #(
+          .WIDTH(64 + 16),
+          .DEPTH(CREDITS),
+          .CNT_W(3)
+      ) u_ext_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (job_push),
+          .in_ready (ext_in_ready),
+          .in_data  ({desc_d5[SAC_DSC_IV_LSB+:64], ctx_d5[KEY_W+HK_W+SAC_PRM_NAT_LSB+:16]}),
+          .out_valid(ext_valid),
+          .out_ready(job_pop),
+          .out_data ({job_iv, job_nat_adj}),
+          .count    (ext_count)
+      );
+
+      wire unused_ext = &{1'b0, ext_count, ext_in_ready, ext_valid};
+      wire unused_eg = &{1'b0, eg_text_d5};
+    end else begin : g_eg_job
+      assign ctl_sq_seq_lo = 32'd0;
+      assign text_d5       = eg_text_d5;
+      assign udp_d5        = flags_d5[SK_FLG_UDP];
+      assign job_iv        = job_seq;
+      assign job_nat_adj   = 16'd0;
+    end
+  endgenerate
 
   // Control state
   always @(posedge clk or negedge rst_n) begin

@@ -32,6 +32,7 @@ module sk_sac_fill #(
     output reg  [  31:0] mem_fd_flags,
     output reg  [  31:0] mem_fd_spi,
     output reg  [  31:0] mem_fd_salt,
+    output reg  [  15:0] mem_fd_nat,
     output reg  [ 255:0] mem_fd_limits,
     output reg  [1919:0] mem_fd_rk,
     output reg  [ 511:0] mem_fd_hk,
@@ -92,6 +93,7 @@ module sk_sac_fill #(
   wire [       3:0] fill_rcon_index;
   wire              fill_rot_step;
   wire [  RK_W-1:0] fill_next_key;
+  wire [  RK_W-1:0] fill_round_out;
 
   // Square in GF(2^128) with GCM bit order, where bit 127 holds x^0
   function [127:0] fill_square;
@@ -145,8 +147,20 @@ module sk_sac_fill #(
   assign fill_rcon_index = fill_key256 ? fill_next_index[4:1] : fill_next_index[3:0];
   assign fill_rot_step = ~fill_key256 | ~fill_next_index[0];
 
-  assign fill_next_key = sk_aes_key_step(
-      fill_round_key, fill_key_newer, sk_aes_rcon(fill_rcon_index), fill_rot_step
+  sk_aes_key_step u_key_step (
+      .older_key(fill_round_key),
+      .last_word(fill_key_newer[31:0]),
+      .rcon     (sk_aes_rcon(fill_rcon_index)),
+      .rotate   (fill_rot_step),
+      .next_key (fill_next_key)
+  );
+
+  // Run one cipher round of the hash key
+  sk_aes_round u_round (
+      .state_in   (fill_hash_state),
+      .key        (fill_round_key),
+      .final_round(fill_round == fill_round_last),
+      .state_out  (fill_round_out)
   );
 
   // Sequence the engine
@@ -243,6 +257,7 @@ module sk_sac_fill #(
           mem_buf_rd_data[8*SK_CTX_SALT+16+:8],
           mem_buf_rd_data[8*SK_CTX_SALT+24+:8]
         };
+        mem_fd_nat <= mem_buf_rd_data[8*SK_CTX_NAT_ADJ+:16];
         mem_fd_limits[127:0] <= mem_buf_rd_data[255:128];
       end
       if (fill_capture_beat_s1 == BEAT_LIMITS) begin
@@ -291,8 +306,7 @@ module sk_sac_fill #(
       if (fill_round == 4'd0) begin
         fill_hash_state <= fill_round_key;
       end else begin
-        fill_hash_state <=
-            sk_aes_enc_round(fill_hash_state, fill_round_key, fill_round == fill_round_last);
+        fill_hash_state <= fill_round_out;
       end
     end
   end

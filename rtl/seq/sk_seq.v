@@ -228,6 +228,7 @@ module sk_seq #(
   wire                 soft_evt_s6;
   wire [         31:0] stb_out;
   reg  [    MUT_W-1:0] wr_mut_s6;
+  wire                 snap_s6;
   wire [          1:0] wr_kind_s6;
   wire                 push_s6;
   wire                 release_s6;
@@ -479,8 +480,10 @@ module sk_seq #(
     wr_mut_s6[SAC_MUT_STATE_LSB+:32] = stb_out;
   end
 
-  assign wr_kind_s6 = (op_s6 == SEQ_OP_SNAP) ? SAC_WR_EVICT : SAC_WR_LEASE;
-  assign push_s6 = v_s6 & ((op_s6 == SEQ_OP_FILL) | ((op_s6 == SEQ_OP_SNAP) & ~fault_s6) |
+  assign snap_s6 = (op_s6 == SEQ_OP_SNAP) | (op_s6 == SEQ_OP_FLUSH);
+  assign wr_kind_s6 = (op_s6 == SEQ_OP_SNAP) ? SAC_WR_EVICT :
+      ((op_s6 == SEQ_OP_FLUSH) ? SAC_WR_FLUSH : SAC_WR_LEASE);
+  assign push_s6 = v_s6 & ((op_s6 == SEQ_OP_FILL) | (snap_s6 & ~fault_s6) |
                            ((op_s6 == SEQ_OP_PKT) & renew_s6));
   assign release_s6 = v_s6 & ~push_s6;
 
@@ -608,7 +611,7 @@ module sk_seq #(
         seq_evt_data <= {SK_EVT_SOFT_EXPIRY, 4'd0, sa_s6, 40'd0};
       end
 
-      seq_snap_fail <= v_s6 & (op_s6 == SEQ_OP_SNAP) & fault_s6;
+      seq_snap_fail <= v_s6 & snap_s6 & fault_s6;
       seq_snap_sa   <= sa_s6;
       seq_ecc_corr  <= v_s3 & ~is_fill_s3 & corr_s3 & ~fwd_s3;
     end

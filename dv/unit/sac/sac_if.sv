@@ -94,8 +94,29 @@ interface sac_if (
   logic [  11:0] sac_cmd_done_sa;
   logic          sac_evt_valid;
   logic [  63:0] sac_evt_data;
+  logic [   2:0] sac_evt_lost;
   logic          seq_evt_valid;
   logic [  63:0] seq_evt_data;
   logic [   1:0] sac_ecc_corr;
+
+
+  // Register port of the event queue
+  logic [  15:0] s_axil_awaddr;
+  logic          s_axil_awvalid;
+  logic          s_axil_awready;
+  logic [  31:0] s_axil_wdata;
+  logic [   3:0] s_axil_wstrb;
+  logic          s_axil_wvalid;
+  logic          s_axil_wready;
+  logic [   1:0] s_axil_bresp;
+  logic          s_axil_bvalid;
+  logic          s_axil_bready;
+  logic [  15:0] s_axil_araddr;
+  logic          s_axil_arvalid;
+  logic          s_axil_arready;
+  logic [  31:0] s_axil_rdata;
+  logic [   1:0] s_axil_rresp;
+  logic          s_axil_rvalid;
+  logic          s_axil_rready;
 
 endinterface

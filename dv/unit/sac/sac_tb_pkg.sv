@@ -24,7 +24,13 @@ package sac_tb_pkg;
   localparam int FLG_DSCP_SET = 8;
   localparam int CMD_INSTALL = 1;
   localparam int CMD_UNINSTALL = 2;
+  localparam int CMD_INVALIDATE = 3;
   localparam int CMD_FLUSH = 4;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0020;
+  localparam logic [15:0] REG_EVT_POP = 16'h0048;
+  localparam logic [15:0] REG_EVT_COUNT = 16'h004C;
+  localparam logic [15:0] REG_EVT_LOST = 16'h0050;
+  localparam int EVT_DEPTH = 64;
 
   int errors;
   int checks;
@@ -368,10 +374,10 @@ package sac_tb_pkg;
       end
       if (state_w[0]) begin
         // Lease, first or renewed, never behind what memory holds; a lease
-        // saturated at the top of the 64-bit space is rewritten unchanged
+        // saturated at the top of the 64-bit space and a flush rewrite it unchanged
         start = host.state(sa)[0] ? host.lease(sa) : host.seq(sa);
         check(lease_w > host.lease(sa) || (seq_w == start && lease_w == start + host.lease_step) ||
-              (lease_w == '1 && host.lease(sa) == '1),
+              (lease_w == host.lease(sa) && host.state(sa)[0] && seq_w <= lease_w),
               $sformatf("SA %0d: lease %0d after %0d", sa, lease_w, host.lease(sa)));
         if (host.state(sa)[0] && seq_w == host.lease(sa) && lease_w == seq_w + host.lease_step &&
             seq_w > true_seq[sa]) begin
@@ -397,6 +403,7 @@ package sac_tb_pkg;
     int lat_min;
     int lat_max;
     int b_max;
+    bit b_hold;
     int cycle;
     bit read_error[int];
     bit write_error[int];
@@ -595,7 +602,7 @@ package sac_tb_pkg;
       end
       if (b_busy) return;
       vif.m_axi_bvalid <= 0;
-      if (bq.size() > 0 && bq[0].due <= cycle) begin
+      if (bq.size() > 0 && bq[0].due <= cycle && !b_hold) begin
         vif.m_axi_bvalid <= 1;
         vif.m_axi_bid <= 0;
         vif.m_axi_bresp <= bq[0].err ? 2'b10 : 2'b00;

@@ -22,6 +22,9 @@ module tb_sac;
   int passed_tests;
   int failed_tests;
   int sac_events;
+  bit async_done;
+  string only;
+  bit [7:0] async_status;
   int last_fault_sa = -1;
   int seq_soft;
   int seq_hard;
@@ -126,9 +129,66 @@ module tb_sac;
       .sac_cmd_done_sa    (vif.sac_cmd_done_sa),
       .sac_evt_valid      (vif.sac_evt_valid),
       .sac_evt_data       (vif.sac_evt_data),
+      .sac_evt_lost       (vif.sac_evt_lost),
       .seq_evt_valid      (vif.seq_evt_valid),
       .seq_evt_data       (vif.seq_evt_data),
       .sac_ecc_corr       (vif.sac_ecc_corr)
+  );
+
+  // Event queue and its registers. Commands go straight to the cache, so the
+  // queue's own command port is left idle.
+  sk_evt #(
+      .DIRECTION(0)
+  ) u_evt (
+      .clk                (clk),
+      .rst_n              (vif.rst_n),
+      .s_axil_awaddr      (vif.s_axil_awaddr),
+      .s_axil_awvalid     (vif.s_axil_awvalid),
+      .s_axil_awready     (vif.s_axil_awready),
+      .s_axil_wdata       (vif.s_axil_wdata),
+      .s_axil_wstrb       (vif.s_axil_wstrb),
+      .s_axil_wvalid      (vif.s_axil_wvalid),
+      .s_axil_wready      (vif.s_axil_wready),
+      .s_axil_bresp       (vif.s_axil_bresp),
+      .s_axil_bvalid      (vif.s_axil_bvalid),
+      .s_axil_bready      (vif.s_axil_bready),
+      .s_axil_araddr      (vif.s_axil_araddr),
+      .s_axil_arvalid     (vif.s_axil_arvalid),
+      .s_axil_arready     (vif.s_axil_arready),
+      .s_axil_rdata       (vif.s_axil_rdata),
+      .s_axil_rresp       (vif.s_axil_rresp),
+      .s_axil_rvalid      (vif.s_axil_rvalid),
+      .s_axil_rready      (vif.s_axil_rready),
+      .evt_enable         (),
+      .evt_ctx_base       (),
+      .evt_udp_port       (),
+      .evt_ready          (),
+      .evt_in_hold        (),
+      .evt_cmd_valid      (),
+      .sac_cmd_ready      (1'b0),
+      .evt_cmd_op         (),
+      .evt_cmd_sa         (),
+      .evt_cmd_tag        (),
+      .evt_cmd_arg        (),
+      .sac_cmd_done       (vif.sac_cmd_done),
+      .sac_cmd_done_tag   (vif.sac_cmd_done_tag),
+      .sac_cmd_done_status(vif.sac_cmd_done_status),
+      .sac_cmd_done_op    (vif.sac_cmd_done_op),
+      .sac_cmd_done_sa    (vif.sac_cmd_done_sa),
+      .sac_evt_valid      (vif.sac_evt_valid),
+      .sac_evt_data       (vif.sac_evt_data),
+      .sac_evt_lost       (vif.sac_evt_lost),
+      .seq_evt_valid      (vif.seq_evt_valid),
+      .seq_evt_data       (vif.seq_evt_data),
+      .sac_ecc_corr       (vif.sac_ecc_corr),
+      .frm_rec_valid      (1'b0),
+      .evt_rec_ready      (),
+      .frm_rec_data       (64'd0),
+      .m_axis_rec_tvalid  (),
+      .m_axis_rec_tready  (1'b1),
+      .m_axis_rec_tdata   (),
+      .m_axis_rec_tlast   (),
+      .irq                ()
   );
 
   // Descriptor driver
@@ -231,10 +291,10 @@ module tb_sac;
   // Print the cache control state after a stall
   task automatic show_state();
     $display("sac: lookup phase %0d, replay phase %0d line %0d, replay queue %0d",
-             u_dut.u_ctl.lk_phase, u_dut.u_ctl.rp_phase, u_dut.u_ctl.rp_line,
-             u_dut.u_ctl.rq_count);
+             u_dut.u_ctl.u_lookup.lk_phase, u_dut.u_ctl.u_park.rp_phase, u_dut.u_ctl.rp_line,
+             u_dut.u_ctl.u_park.rq_count);
     $display("sac: snapshots pending %0d, fill valid %0d ready %0d, fill done valid %0d",
-             u_dut.u_ctl.snap_pending, u_dut.ctl_fill_valid, u_dut.mem_fill_ready,
+             u_dut.u_ctl.u_lookup.snap_pending, u_dut.ctl_fill_valid, u_dut.mem_fill_ready,
              u_dut.mem_fd_valid);
     $display("sac: lookup queue valid %0d, sequence ready %0d, write valid %0d ready %0d",
              u_dut.u_ctl.lq_valid, u_dut.seq_sq_ready, u_dut.ctl_wr_valid, u_dut.mem_wr_ready);
@@ -454,8 +514,8 @@ module tb_sac;
     drain("after failed write-back");
 
     // Unsupported operations
-    command(CMD_FLUSH, 600, status);
-    check(status == 8'h01, "flush is unsupported");
+    command(7, 600, status);
+    check(status == 8'h01, "op 7 is unsupported");
     finish_test("uninstall", e);
   endtask
 
@@ -482,7 +542,7 @@ module tb_sac;
 
       // A corrected sequence word keeps the numbering exact
       e0 = ecc_count;
-      u_dut.u_seq.u_state_ram.mem[line][70] ^= 1'b1;
+      u_dut.g_seq_eg.u_seq.u_state_ram.mem[line][70] ^= 1'b1;
       for (int i = 0; i < 10; i++) send(700);
       drain("ecc sequence word");
       check(ecc_count > e0, "corrected sequence word is counted");
@@ -594,6 +654,302 @@ module tb_sac;
     finish_test("cmd_traffic", e);
   endtask
 
+  // Read one register of the event queue. Readies and valids are sampled at the
+  // falling edge, where they hold their value for the next rising edge.
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    int guard = 0;
+    @(negedge clk);
+    vif.s_axil_araddr = addr;
+    vif.s_axil_arvalid = 1;
+    while (!vif.s_axil_arready && guard++ < 100) @(negedge clk);
+    @(negedge clk);
+    vif.s_axil_arvalid = 0;
+    vif.s_axil_rready = 1;
+    while (!vif.s_axil_rvalid && guard++ < 100) @(negedge clk);
+    data = vif.s_axil_rdata;
+    @(negedge clk);
+    vif.s_axil_rready = 0;
+    check(guard < 100, $sformatf("register read of %04h answered", addr));
+  endtask
+
+  // Write one register of the event queue
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data);
+    int guard = 0;
+    @(negedge clk);
+    vif.s_axil_awaddr = addr;
+    vif.s_axil_awvalid = 1;
+    vif.s_axil_wdata = data;
+    vif.s_axil_wstrb = 4'hF;
+    vif.s_axil_wvalid = 1;
+    while (!(vif.s_axil_awready && vif.s_axil_wready) && guard++ < 100) @(negedge clk);
+    @(negedge clk);
+    vif.s_axil_awvalid = 0;
+    vif.s_axil_wvalid = 0;
+    vif.s_axil_bready = 1;
+    while (!vif.s_axil_bvalid && guard++ < 100) @(negedge clk);
+    @(negedge clk);
+    vif.s_axil_bready = 0;
+    check(guard < 100, $sformatf("register write of %04h answered", addr));
+  endtask
+
+  // Bring the event queue to a given number of entries, without reading them
+  task automatic evt_fill_to(int target);
+    logic [31:0] count;
+    bit [7:0] status;
+    reg_read(REG_EVT_COUNT, count);
+    while (count > target) begin
+      reg_write(REG_EVT_POP, 0);
+      count--;
+    end
+    while (count < target) begin
+      command(7, 0, status);
+      count++;
+    end
+    repeat (4) @(posedge clk);
+    reg_read(REG_EVT_COUNT, count);
+    check(count == target, $sformatf("event queue at %0d entries, expected %0d", count, target));
+  endtask
+
+  // Wait for a line state, or give up after a bound
+  task automatic wait_line_state(int sa, int state, int bound, string what);
+    int guard = 0;
+    while ((line_of(sa) < 0 || u_dut.u_ctl.ln_state[line_of(sa)] != 2'(state)) && guard < bound) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < bound, what);
+  endtask
+
+  // Wait until the job count has grown by a number, or give up after a bound
+  task automatic wait_jobs(int jobs0, int count, int bound, string what);
+    int guard = 0;
+    while (model.jobs - jobs0 < count && guard < bound) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(model.jobs - jobs0 >= count, $sformatf("%s: %0d of %0d jobs", what, model.jobs - jobs0,
+                                                 count));
+  endtask
+
+  task automatic test_cmd_nonblock();
+    int e = errors;
+    bit [7:0] status;
+    bit done;
+    int jobs0;
+    $display("sac: other SAs pass while an install waits for its line");
+    for (int sa = 0; sa < 4; sa++) install(2100 + sa);
+    install(2110);
+    for (int i = 0; i < 40; i++) send(2100 + i % 4);
+    drain("nonblock warm");
+
+    // Hold write responses so that the new line waits for its first lease
+    axi.b_hold = 1;
+    send(2110);
+    wait_line_state(2110, 2, 5000, "SA 2110 reaches its lease write");
+    done = 0;
+    fork
+      begin
+        command(CMD_INSTALL, 2110, status);
+        done = 1;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < 3; i++) send(2110);
+    jobs0 = model.jobs;
+    for (int i = 0; i < 40; i++) send(2100 + i % 4);
+    wait_jobs(jobs0, 40, 4000, "other SAs during an install");
+    check(!done, "the install waits for the lease write");
+    axi.b_hold = 0;
+    wait (done);
+    check(status == 0, $sformatf("install status %02h", status));
+    drain("install settled");
+
+    // An uninstall drops later packets at lookup while other SAs pass
+    $display("sac: other SAs pass while an uninstall waits for its line");
+    axi.b_hold = 1;
+    for (int k = 0; k < 20 && !(line_of(2110) >= 0 && u_dut.u_ctl.ln_wr_busy[line_of(2110)]); k++)
+    begin
+      for (int i = 0; i < 4; i++) send(2110);
+      drain("renewal held");
+    end
+    check(line_of(2110) >= 0 && u_dut.u_ctl.ln_wr_busy[line_of(2110)],
+          "SA 2110 has a renewal in flight");
+    done = 0;
+    fork
+      begin
+        command(CMD_UNINSTALL, 2110, status);
+        done = 1;
+      end
+    join_none
+    repeat (20) @(posedge clk);
+    model.installed[2110] = 0;
+    jobs0 = model.jobs;
+    for (int i = 0; i < 10; i++) send(2110);
+    for (int i = 0; i < 40; i++) send(2100 + i % 4);
+    wait_jobs(jobs0, 50, 4000, "packets during an uninstall");
+    check(!done, "the uninstall waits for the renewal");
+    axi.b_hold = 0;
+    wait (done);
+    check(status == 0, $sformatf("uninstall status %02h", status));
+    repeat (700) @(posedge clk);
+    check(line_of(2110) < 0, "the uninstall freed the line");
+    check(host.state(2110)[0] == 0 && host.seq(2110) == model.true_seq[2110],
+          "uninstall left the exact number with CHECKED_OUT clear");
+    finish_test("cmd_nonblock", e);
+  endtask
+
+  task automatic test_fault_burst();
+    int e = errors;
+    logic [31:0] count0, lost0, count1, lost1, irq_status;
+    $display("sac: 32 SAs fault on their fills while nothing drains the event queue");
+    for (int k = 0; k < 32; k++) install(2200 + k);
+    evt_fill_to(EVT_DEPTH - 16);
+    reg_read(REG_EVT_COUNT, count0);
+    reg_read(REG_EVT_LOST, lost0);
+    for (int k = 0; k < 32; k++) begin
+      axi.read_error[2200+k] = 1;
+      model.fail_read[2200+k] = 1;
+    end
+    for (int k = 0; k < 32; k++) send(2200 + k);
+    drain("fault burst");
+    reg_read(REG_EVT_COUNT, count1);
+    reg_read(REG_EVT_LOST, lost1);
+    reg_read(REG_IRQ_STATUS, irq_status);
+    $display("sac: %0d events queued and %0d lost", count1 - count0, lost1 - lost0);
+    check((count1 - count0) + (lost1 - lost0) == 32, "every fault event queued or counted lost");
+    check(count1 == EVT_DEPTH && lost1 - lost0 == 16, "the queue filled and the rest were lost");
+    check(irq_status[1], "overflow flagged");
+    for (int k = 0; k < 32; k++) send(2200 + k);
+    drain("faulted after the burst");
+    finish_test("fault_burst", e);
+  endtask
+
+  // Issue a command without waiting for it
+  task automatic command_async(int op, int sa);
+    async_done = 0;
+    fork
+      begin
+        bit [7:0] result;
+        command(op, sa, result);
+        async_status = result;
+        async_done = 1;
+      end
+    join_none
+  endtask
+
+  // Send packets of an SA until its line has a lease renewal in flight
+  task automatic renew_in_flight(int sa);
+    for (int k = 0; k < 40 && !(line_of(sa) >= 0 && u_dut.u_ctl.ln_wr_busy[line_of(sa)]); k++)
+    begin
+      for (int i = 0; i < 4; i++) send(sa);
+      drain("renewal in flight");
+    end
+    check(line_of(sa) >= 0 && u_dut.u_ctl.ln_wr_busy[line_of(sa)], $sformatf(
+          "SA %0d has a renewal in flight", sa));
+  endtask
+
+  task automatic test_flush();
+    int e = errors;
+    bit [7:0] status;
+    int reads0;
+    bit [63:0] lease0;
+    $display("sac: flush writes the exact number and keeps the SA checked out");
+    install(2400);
+    for (int i = 0; i < 50; i++) send(2400);
+    drain("flush warm");
+    reads0 = axi.reads;
+    command(CMD_FLUSH, 2400, status);
+    check(status == 0, $sformatf("flush status %02h", status));
+    check(host.seq(2400) == model.true_seq[2400] && host.state(2400)[0] == 1,
+          "flush left the exact number with CHECKED_OUT set");
+    for (int i = 0; i < 20; i++) send(2400);
+    drain("after the flush");
+    check(axi.reads == reads0, "the SA stayed cached through the flush");
+
+    // A flush waits for a lease renewal in flight, so memory keeps the newer lease
+    $display("sac: flush during a lease renewal");
+    axi.b_hold = 1;
+    lease0 = host.lease(2400);
+    renew_in_flight(2400);
+    command_async(CMD_FLUSH, 2400);
+    repeat (100) @(posedge clk);
+    check(!async_done, "the flush waits for the renewal");
+    axi.b_hold = 0;
+    wait (async_done);
+    check(async_status == 0, $sformatf("flush status %02h", async_status));
+    check(host.lease(2400) == lease0 + STEP, $sformatf(
+          "lease after the flush %0d, renewed from %0d", host.lease(2400), lease0));
+    check(host.seq(2400) == model.true_seq[2400], "flush left the exact number");
+
+    // An SA that is not cached has nothing to flush
+    command(CMD_FLUSH, 2401, status);
+    check(status == 0, $sformatf("flush of an uncached SA, status %02h", status));
+    finish_test("flush", e);
+  endtask
+
+  task automatic test_invalidate();
+    int e = errors;
+    bit [7:0] status;
+    bit stop;
+    int line;
+    int jobs0;
+    $display("sac: invalidate writes back, wipes the keys and frees the line");
+    for (int sa = 0; sa < 4; sa++) install(2600 + sa);
+    install(2500);
+    for (int i = 0; i < 40; i++) send(2500);
+    for (int i = 0; i < 8; i++) send(2600 + i % 4);
+    drain("invalidate warm");
+    line = line_of(2500);
+    command(CMD_INVALIDATE, 2500, status);
+    check(status == 0, $sformatf("invalidate status %02h", status));
+    check(line_of(2500) < 0, "the invalidate freed the line");
+    check(host.seq(2500) == model.true_seq[2500] && host.state(2500)[0] == 0,
+          "invalidate left the exact number with CHECKED_OUT clear");
+    if (line >= 0) begin
+      check(u_dut.u_ctl.u_dispatch.u_key_ram.mem[line] == '0 &&
+            u_dut.u_ctl.u_dispatch.u_hk_ram.mem[line] == '0, "key and hash-key rows wiped");
+    end
+    for (int i = 0; i < 40; i++) send(2500);
+    drain("after the invalidate");
+
+    // Packets that arrive meanwhile park and move to a fill after the write-back
+    $display("sac: packets of the SA park during an invalidate, others pass");
+    axi.b_hold = 1;
+    command_async(CMD_INVALIDATE, 2500);
+    repeat (50) @(posedge clk);
+    for (int i = 0; i < 10; i++) send(2500);
+    jobs0 = model.jobs;
+    for (int i = 0; i < 40; i++) send(2600 + i % 4);
+    wait_jobs(jobs0, 40, 4000, "other SAs during an invalidate");
+    check(!async_done, "the invalidate waits for its write-back");
+    axi.b_hold = 0;
+    wait (async_done);
+    check(async_status == 0, $sformatf("invalidate status %02h", async_status));
+    drain("parked packets after the invalidate");
+
+    // Invalidates under sustained traffic of the same SA never wait for its parked packets
+    $display("sac: invalidates under traffic of the same SA");
+    stop = 0;
+    fork
+      begin
+        for (int i = 0; i < 800; i++) begin
+          send(2500);
+          if ($urandom % 3 == 0) @(posedge clk);
+        end
+        stop = 1;
+      end
+      begin
+        while (!stop) begin
+          command(CMD_INVALIDATE, 2500, status);
+          check(status == 0, "invalidate under traffic");
+          repeat ($urandom % 200) @(posedge clk);
+        end
+      end
+    join
+    drain("invalidates under traffic");
+    finish_test("invalidate", e);
+  endtask
+
   task automatic test_reset();
     int e = errors;
     $display("sac: reset in mid-traffic");
@@ -644,6 +1000,11 @@ module tb_sac;
     vif.evt_cmd_op = 0;
     vif.evt_cmd_sa = 0;
     vif.evt_cmd_tag = 0;
+    vif.s_axil_awvalid = 0;
+    vif.s_axil_wvalid = 0;
+    vif.s_axil_bready = 0;
+    vif.s_axil_arvalid = 0;
+    vif.s_axil_rready = 0;
     fork
       axi.run();
     join_none
@@ -653,6 +1014,21 @@ module tb_sac;
     repeat (5) @(posedge clk);
     vif.rst_n <= 1;
     @(posedge clk);
+
+    if ($value$plusargs("ONLY=%s", only)) begin
+      ready_pct = 70;
+      gap_pct = 10;
+      case (only)
+        "cmd_nonblock": test_cmd_nonblock();
+        "fault_burst": test_fault_burst();
+        "flush": test_flush();
+        "invalidate": test_invalidate();
+        default: $display("sac: no test %s", only);
+      endcase
+      if (errors != 0 && failed_tests == 0) failed_tests = 1;
+      $display("sac: %0d passed, %0d failed", passed_tests, failed_tests);
+      $finish;
+    end
 
     test_hits();
     test_evict();
@@ -669,6 +1045,10 @@ module tb_sac;
     ready_pct = 70;
     gap_pct = 10;
     test_cmd_traffic();
+    test_cmd_nonblock();
+    test_fault_burst();
+    test_flush();
+    test_invalidate();
     ready_pct = 60;
     test_ecc();
     test_reset();
@@ -684,6 +1064,9 @@ module tb_sac;
   initial begin
     #10_000_000;
     $display("sac: watchdog expired");
+    show_state();
+    $display("sac: command phase %0d line %0d", u_dut.u_ctl.u_cmd.cmd_phase,
+             u_dut.u_ctl.u_cmd.cmd_line);
     $display("sac: %0d passed, %0d failed", passed_tests, failed_tests + 1);
     $finish;
   end

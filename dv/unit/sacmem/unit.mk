@@ -28,6 +28,7 @@ SACMEM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
 
 $(SACMEM_BUILD)/dir%/Vtb_sacmem: $(SACMEM_RTL) $(SACMEM_TB) $(SACMEM_C)
 	@echo "sacmem: building direction $*"
+	@mkdir -p $(SACMEM_BUILD)
 	verilator $(SACMEM_VFLAGS) -GDIRECTION=$* --Mdir $(SACMEM_BUILD)/dir$* \
 		$(SACMEM_RTL) $(SACMEM_TB) $(SACMEM_C) > $(SACMEM_BUILD)/build_dir$*.log 2>&1 \
 		|| (cat $(SACMEM_BUILD)/build_dir$*.log; exit 1)

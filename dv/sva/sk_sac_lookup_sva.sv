@@ -1,0 +1,40 @@
+// SA cache lookup checker
+
+module sk_sac_lookup_sva (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        fill_valid,
+    input logic        fill_ready,
+    input logic [19:0] fill_data,
+    input logic        dsc_valid,
+    input logic        dsc_ready,
+    input logic [ 3:0] snap_pending
+);
+
+  // A fill request holds until taken
+  a_fill_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_valid && !fill_ready |=> fill_valid && $stable(
+      fill_data
+  ));
+
+  // Lookup accepts at most every other cycle
+  a_dsc_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) dsc_valid && dsc_ready |=> !dsc_ready);
+
+  // Snapshots in the sequence unit's write queue never pass its depth
+  a_snap_count :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_pending <= 4'd8);
+
+endmodule
+
+bind sk_sac_lookup sk_sac_lookup_sva u_sk_sac_lookup_sva (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_valid  (lk_fill_req),
+    .fill_ready  (mem_fill_ready),
+    .fill_data   ({lk_sa, lk_fill_line}),
+    .dsc_valid   (frm_dsc_valid),
+    .dsc_ready   (sac_dsc_ready),
+    .snap_pending(snap_pending)
+);

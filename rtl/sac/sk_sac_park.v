@@ -1,0 +1,230 @@
+// SA cache park and replay
+
+// Park and replay owns the parked descriptors, the per-line park lists (head, tail and
+// the links between handles), the queue of lines ready to replay and the replay walker.
+// The number of descriptors parked on a line is kept with the line state.
+module sk_sac_park #(
+    parameter DSC_W = 84
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Descriptor parked by the lookup
+    input wire        lk_park,
+    input wire [ 7:0] lk_line,
+    input wire [ 7:0] lk_handle,
+    input wire [DSC_W-1:0] lk_desc,
+    input wire [ 8:0] lk_pcnt,
+
+    // Lines ready to replay
+    input wire       rq_push_a,
+    input wire [7:0] rq_line_a,
+    input wire       rq_push_b,
+    input wire [7:0] rq_line_b,
+    input wire       rq_push_c,
+    input wire [7:0] rq_line_c,
+
+    // Line being replayed
+    output reg  [7:0] rp_line,
+    input  wire [8:0] rp_pcnt,
+    input  wire       rp_drop,
+    input  wire       rp_drop_flt,
+    input  wire       rp_stop,
+    output reg        rp_finish,
+    output wire       rp_abandon,
+
+    // Replayed descriptor toward dispatch
+    output wire        rp_valid,
+    input  wire        dsp_rp_take,
+    output wire        rp_cache,
+    output wire [DSC_W-1:0] rp_out_desc
+);
+
+  `include "sk_defs.vh"
+  `include "sk_sac_defs.vh"
+
+  // Replay walker phases
+  localparam [1:0] RP_IDLE = 2'd0;
+  localparam [1:0] RP_START = 2'd1;
+  localparam [1:0] RP_WAIT = 2'd2;
+  localparam [1:0] RP_HOLD = 2'd3;
+
+  integer                   i;
+
+  reg     [SK_HANDLE_W-1:0] ln_head           [0:SK_LINES-1];
+  reg     [SK_HANDLE_W-1:0] ln_tail           [0:SK_LINES-1];
+  reg     [SK_HANDLE_W-1:0] link              [0:SK_PAGES-1];
+
+  reg     [            1:0] rp_phase;
+  reg     [      DSC_W-1:0] rp_desc;
+  reg                       rp_byp;
+  reg     [      DSC_W-1:0] rp_byp_data;
+  reg     [  SK_LINE_W-1:0] rq_mem            [0:SK_LINES-1];
+  reg     [  SK_LINE_W-1:0] rq_wp;
+  reg     [  SK_LINE_W-1:0] rq_rp;
+  reg     [    SK_LINE_W:0] rq_count;
+
+  wire                      rq_pop;
+  wire                      rp_process;
+  wire    [  SK_LINE_W-1:0] rq_slot_b;
+  wire    [  SK_LINE_W-1:0] rq_slot_c;
+  wire                      rp_append;
+  wire    [  SAC_CNT_W-1:0] rp_left;
+  wire    [SK_HANDLE_W-1:0] rp_next;
+  reg                       rp_read;
+  reg     [SK_HANDLE_W-1:0] rp_addr;
+  wire    [      DSC_W-1:0] dram_rd_data;
+  wire    [  SAC_CNT_W-1:0] lk_pcnt_after_pop;
+
+  // Parked descriptors, indexed by handle
+  sk_ram_1r1w #(
+      .DEPTH (SK_PAGES),
+      .WIDTH (DSC_W),
+      .ADDR_W(SK_HANDLE_W)
+  ) u_dsc_ram (
+      .clk    (clk),
+      .wr_en  (lk_park),
+      .wr_addr(lk_handle),
+      .wr_data(lk_desc),
+      .rd_en  (rp_read),
+      .rd_addr(rp_addr),
+      .rd_data(dram_rd_data)
+  );
+
+  // Replay walker: one descriptor every other cycle
+  assign rp_append = lk_park && (lk_line == rp_line);
+  assign rp_left = rp_pcnt - {{(SAC_CNT_W - 1) {1'b0}}, dsp_rp_take} +
+      {{(SAC_CNT_W - 1) {1'b0}}, rp_append};
+  assign rp_next = (rp_pcnt == {{(SAC_CNT_W - 1) {1'b0}}, 1'b1} && rp_append) ? lk_handle :
+      link[ln_head[rp_line]];
+  assign rp_valid = (rp_phase == RP_HOLD) && !rp_stop;
+  assign rp_process = (rp_desc[SAC_DSC_KIND_LSB+:2] == SK_KIND_PROCESS);
+  assign rp_cache = !rp_drop && rp_process;
+  reg [DSC_W-1:0] rp_drop_desc;
+
+  always @(*) begin
+    rp_drop_desc = rp_desc;
+    rp_drop_desc[SAC_DSC_KIND_LSB+:2] = SK_KIND_DROP;
+    rp_drop_desc[SAC_DSC_RSN_LSB+:8] = rp_drop_flt ? SK_RSN_SA_FAULTED : SK_RSN_CTX_INVALID;
+  end
+
+  assign rp_out_desc = (rp_drop && rp_process) ? rp_drop_desc : rp_desc;
+
+  always @(*) begin
+    rp_read   = 1'b0;
+    rp_addr   = ln_head[rp_line];
+    rp_finish = 1'b0;
+    if (rp_stop && (rp_phase == RP_START || rp_phase == RP_HOLD)) begin
+      rp_finish = 1'b1;
+    end else if (rp_phase == RP_START) begin
+      if (rp_pcnt == {SAC_CNT_W{1'b0}}) begin
+        rp_addr   = lk_handle;
+        rp_read   = rp_append;
+        rp_finish = !rp_append;
+      end else begin
+        rp_read = 1'b1;
+      end
+    end else if (rp_phase == RP_HOLD && dsp_rp_take) begin
+      rp_addr   = rp_next;
+      rp_read   = (rp_left != {SAC_CNT_W{1'b0}});
+      rp_finish = (rp_left == {SAC_CNT_W{1'b0}});
+    end
+  end
+
+  // Leave the rest of the list parked when an install stops the line
+  assign rp_abandon = rp_finish && rp_stop;
+
+  assign rq_pop = (rp_phase == RP_IDLE) && (rq_count != {(SK_LINE_W + 1) {1'b0}});
+  assign rq_slot_b = rq_wp + {{(SK_LINE_W - 1) {1'b0}}, rq_push_a};
+  assign rq_slot_c = rq_slot_b + {{(SK_LINE_W - 1) {1'b0}}, rq_push_b};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rp_phase <= RP_IDLE;
+      rp_line <= {SK_LINE_W{1'b0}};
+      rp_desc <= {DSC_W{1'b0}};
+      rp_byp <= 1'b0;
+      rp_byp_data <= {DSC_W{1'b0}};
+      rq_wp <= {SK_LINE_W{1'b0}};
+      rq_rp <= {SK_LINE_W{1'b0}};
+      rq_count <= {(SK_LINE_W + 1) {1'b0}};
+    end else begin
+      // Replay queue with three push ports
+      if (rq_push_a) begin
+        rq_mem[rq_wp] <= rq_line_a;
+      end
+      if (rq_push_b) begin
+        rq_mem[rq_slot_b] <= rq_line_b;
+      end
+      if (rq_push_c) begin
+        rq_mem[rq_slot_c] <= rq_line_c;
+      end
+      rq_wp <= rq_slot_c + {{(SK_LINE_W - 1) {1'b0}}, rq_push_c};
+      if (rq_pop) begin
+        rp_line <= rq_mem[rq_rp];
+        rq_rp   <= rq_rp + 1'b1;
+      end
+      rq_count <= rq_count + {{SK_LINE_W{1'b0}}, rq_push_a} + {{SK_LINE_W{1'b0}}, rq_push_b} +
+          {{SK_LINE_W{1'b0}}, rq_push_c} - {{SK_LINE_W{1'b0}}, rq_pop};
+
+      // Take a descriptor parked in the cycle of its own read from the lookup
+      rp_byp <= rp_read && lk_park && (lk_handle == rp_addr);
+      rp_byp_data <= lk_desc;
+      case (rp_phase)
+        RP_IDLE: begin
+          if (rq_pop) begin
+            rp_phase <= RP_START;
+          end
+        end
+        RP_START: begin
+          if (rp_finish) begin
+            rp_phase <= RP_IDLE;
+          end else if (rp_read) begin
+            rp_phase <= RP_WAIT;
+          end
+        end
+        RP_WAIT: begin
+          rp_desc  <= rp_byp ? rp_byp_data : dram_rd_data;
+          rp_phase <= RP_HOLD;
+        end
+        default: begin
+          if (dsp_rp_take || rp_abandon) begin
+            rp_phase <= rp_finish ? RP_IDLE : RP_WAIT;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Park lists
+  assign lk_pcnt_after_pop = lk_pcnt - {{(SAC_CNT_W - 1) {1'b0}},
+                                        (dsp_rp_take && rp_line == lk_line)};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < SK_LINES; i = i + 1) begin
+        ln_head[i] <= {SK_HANDLE_W{1'b0}};
+        ln_tail[i] <= {SK_HANDLE_W{1'b0}};
+      end
+      for (i = 0; i < SK_PAGES; i = i + 1) begin
+        link[i] <= {SK_HANDLE_W{1'b0}};
+      end
+    end else begin
+      // Advance the head past a replayed descriptor
+      if (dsp_rp_take) begin
+        ln_head[rp_line] <= link[ln_head[rp_line]];
+      end
+
+      // Chain a parked descriptor behind the tail, or start the list with it
+      if (lk_park) begin
+        ln_tail[lk_line] <= lk_handle;
+        if (lk_pcnt_after_pop == {SAC_CNT_W{1'b0}}) begin
+          ln_head[lk_line] <= lk_handle;
+        end else begin
+          link[ln_tail[lk_line]] <= lk_handle;
+        end
+      end
+    end
+  end
+
+endmodule
