@@ -14,7 +14,9 @@ module sk_evt_sva (
     input logic [31:0] s_axil_rdata,
     input logic        evt_cmd_valid,
     input logic        sac_cmd_ready,
-    input logic [55:0] cmd_out_data,
+    input logic        sac_cmd_done,
+    input logic [63:0] cmd_out_data,
+    input logic        cmd_busy,
     input logic        m_axis_rec_tvalid,
     input logic        m_axis_rec_tready,
     input logic [63:0] m_axis_rec_tdata,
@@ -22,7 +24,19 @@ module sk_evt_sva (
     input logic        cmd_in_ready,
     input logic [ 3:0] cmd_count,
     input logic [ 6:0] evq_count,
-    input logic [ 4:0] rec_count
+    input logic [ 4:0] rec_count,
+    input logic        evt_ready,
+    input logic [11:0] sweep_addr,
+    input logic        host_req,
+    input logic        host_go,
+    input logic        spare_valid,
+    input logic        rec_pause,
+    input logic        rec_count_sa,
+    input logic        ram_wr_en,
+    input logic        s3_write,
+    input logic [ 1:0] op_s1,
+    input logic        rd_wait,
+    input logic        ar_pending
 );
 
   // Take and offer nothing in reset
@@ -65,6 +79,43 @@ module sk_evt_sva (
   a_rec_count :
   assert property (@(posedge clk) disable iff (!rst_n) rec_count <= 5'd16);
 
+  // Run one command at a time
+  a_cmd_one :
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_busy |-> !evt_cmd_valid);
+  a_cmd_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    evt_cmd_valid && sac_cmd_ready && !sac_cmd_done |=> cmd_busy);
+
+  // Keep the counter RAM to the sweep until READY, and READY after a full sweep
+  a_sweep_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !evt_ready |-> !s3_write && op_s1 == 2'd0);
+  a_sweep_full :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(evt_ready) |-> sweep_addr == 12'd0);
+  a_ram_written :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_write |-> ram_wr_en);
+
+  // Never overfill the spare record register
+  a_spare_paused :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid && host_req |-> rec_pause);
+  a_spare_room :
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid && host_go |-> !rec_count_sa);
+
+  // Serve a host request within three cycles once READY
+  int host_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) host_wait <= 0;
+    else if (host_req && evt_ready && !host_go) host_wait <= host_wait + 1;
+    else host_wait <= 0;
+  end
+
+  a_host_served :
+  assert property (@(posedge clk) disable iff (!rst_n) host_wait < 3);
+
+  // Keep one read in flight
+  a_read_one :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_wait |-> !ar_pending && !s_axil_arready);
+
 endmodule
 
 bind sk_evt sk_evt_sva u_sk_evt_sva (
@@ -81,7 +132,9 @@ bind sk_evt sk_evt_sva u_sk_evt_sva (
     .s_axil_rdata     (s_axil_rdata),
     .evt_cmd_valid    (evt_cmd_valid),
     .sac_cmd_ready    (sac_cmd_ready),
+    .sac_cmd_done     (sac_cmd_done),
     .cmd_out_data     (cmd_out_data),
+    .cmd_busy         (cmd_busy),
     .m_axis_rec_tvalid(m_axis_rec_tvalid),
     .m_axis_rec_tready(m_axis_rec_tready),
     .m_axis_rec_tdata (m_axis_rec_tdata),
@@ -89,5 +142,17 @@ bind sk_evt sk_evt_sva u_sk_evt_sva (
     .cmd_in_ready     (cmd_in_ready),
     .cmd_count        (cmd_count),
     .evq_count        (evq_count),
-    .rec_count        (rec_count)
+    .rec_count        (rec_count),
+    .evt_ready        (evt_ready),
+    .sweep_addr       (sweep_addr),
+    .host_req         (host_req),
+    .host_go          (host_go),
+    .spare_valid      (spare_valid),
+    .rec_pause        (rec_pause),
+    .rec_count_sa     (rec_count_sa),
+    .ram_wr_en        (ram_wr_en),
+    .s3_write         (s3_write),
+    .op_s1            (op_s1),
+    .rd_wait          (rd_wait),
+    .ar_pending       (ar_pending)
 );

@@ -18,6 +18,50 @@ localparam [15:0] SK_REG_EVT_POP = 16'h0048;
 localparam [15:0] SK_REG_EVT_COUNT = 16'h004C;
 localparam [15:0] SK_REG_EVT_LOST = 16'h0050;
 localparam [15:0] SK_REG_ECC_CORRECTED = 16'h0060;
+localparam [15:0] SK_REG_ECC_UNCORRECTABLE = 16'h0064;
+localparam [15:0] SK_REG_SA_DROP_INDEX = 16'h0070;
+localparam [15:0] SK_REG_SA_DROP_COUNT = 16'h0074;
+
+// Traffic counters, 64 bits each, low word at the lower address
+localparam [15:0] SK_REG_CNT_BASE = 16'h0200;
+localparam [15:0] SK_REG_IN_PKTS_LO = 16'h0200;
+localparam [15:0] SK_REG_IN_PKTS_HI = 16'h0204;
+localparam [15:0] SK_REG_IN_BYTES_LO = 16'h0208;
+localparam [15:0] SK_REG_IN_BYTES_HI = 16'h020C;
+localparam [15:0] SK_REG_PROCESSED_PKTS_LO = 16'h0210;
+localparam [15:0] SK_REG_PROCESSED_PKTS_HI = 16'h0214;
+localparam [15:0] SK_REG_PROCESSED_BYTES_LO = 16'h0218;
+localparam [15:0] SK_REG_PROCESSED_BYTES_HI = 16'h021C;
+localparam [15:0] SK_REG_BYPASS_PKTS_LO = 16'h0220;
+localparam [15:0] SK_REG_BYPASS_PKTS_HI = 16'h0224;
+localparam [15:0] SK_REG_BYPASS_BYTES_LO = 16'h0228;
+localparam [15:0] SK_REG_BYPASS_BYTES_HI = 16'h022C;
+localparam [15:0] SK_REG_EXCEPTION_PKTS_LO = 16'h0230;
+localparam [15:0] SK_REG_EXCEPTION_PKTS_HI = 16'h0234;
+localparam [15:0] SK_REG_EXCEPTION_BYTES_LO = 16'h0238;
+localparam [15:0] SK_REG_EXCEPTION_BYTES_HI = 16'h023C;
+localparam [15:0] SK_REG_RECORDS_LO = 16'h0240;
+localparam [15:0] SK_REG_RECORDS_HI = 16'h0244;
+
+// Traffic counter numbers, the counter at SK_REG_CNT_BASE + 8 * number
+localparam SK_CNT_IN_PKTS = 0;
+localparam SK_CNT_IN_BYTES = 1;
+localparam SK_CNT_PROCESSED_PKTS = 2;
+localparam SK_CNT_PROCESSED_BYTES = 3;
+localparam SK_CNT_BYPASS_PKTS = 4;
+localparam SK_CNT_BYPASS_BYTES = 5;
+localparam SK_CNT_EXCEPTION_PKTS = 6;
+localparam SK_CNT_EXCEPTION_BYTES = 7;
+localparam SK_CNT_RECORDS = 8;
+localparam SK_CNT_NUM = 9;
+
+// Reason counters, the counter of reason r at SK_REG_RSN_BASE + 4 * r
+localparam [15:0] SK_REG_RSN_BASE = 16'h0300;
+localparam SK_RSN_CNT_FIRST = 1;
+localparam SK_RSN_CNT_LAST = 20;
+
+// Per-SA drop counters take drop records from this reason up
+localparam [7:0] SK_SA_DROP_RSN_MIN = 8'h07;
 
 // ID values
 localparam [31:0] SK_ID_EGRESS = 32'h534B_0100;
