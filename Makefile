@@ -12,6 +12,8 @@ SLANG ?= slang
 YOSYS ?= yosys
 
 EGRESS_F := rtl/egress.f
+INGRESS_F := rtl/ingress.f
+BUILDS := egress ingress
 LINT_VLT := rtl/lint/waivers.vlt
 
 UNIT_TESTS :=
@@ -39,20 +41,26 @@ $(BUILD)/venv/.done:
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	@echo "lint: verilator -Wall on sk_egress_top"
-	$(VERILATOR) --lint-only -Wall $(LINT_VLT) -f $(EGRESS_F) --top-module sk_egress_top
+	@for build in $(BUILDS); do \
+	  echo "lint: verilator -Wall on sk_$${build}_top"; \
+	  $(VERILATOR) --lint-only -Wall $(LINT_VLT) -f rtl/$$build.f --top-module sk_$${build}_top || exit 1; \
+	done
 	@echo "lint: verilator clean"
 
 lint-slang:
-	@echo "lint: slang on sk_egress_top"
-	$(SLANG) --quiet --top sk_egress_top -f $(EGRESS_F)
+	@for build in $(BUILDS); do \
+	  echo "lint: slang on sk_$${build}_top"; \
+	  $(SLANG) --quiet --top sk_$${build}_top -f rtl/$$build.f || exit 1; \
+	done
 	@echo "lint: slang clean"
 
 # Elaborate in Yosys and reject latches, loops and bad drivers
 elab:
-	@echo "elab: yosys on sk_egress_top"
 	mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/egress.log -s syn/elab_egress.ys
+	@for build in $(BUILDS); do \
+	  echo "elab: yosys on sk_$${build}_top"; \
+	  $(YOSYS) -q -l $(BUILD)/elab/$$build.log -s syn/elab_$$build.ys || exit 1; \
+	done
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
 test: test-units $(TOP_TESTS)

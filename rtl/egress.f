@@ -1,6 +1,10 @@
 +incdir+rtl/include
+rtl/common/sk_aes_key_step.v
+rtl/common/sk_aes_round.v
+rtl/common/sk_aes_sbox.v
 rtl/common/sk_bank_ram.v
 rtl/common/sk_fifo.v
+rtl/common/sk_gf128_mul.v
 rtl/common/sk_ram_1r1w.v
 rtl/common/sk_ram_sp.v
 rtl/common/sk_rst_sync.v
@@ -24,8 +28,12 @@ rtl/gcm/sk_gcm_xor.v
 rtl/sac/sk_sac.v
 rtl/sac/sk_sac_cmd.v
 rtl/sac/sk_sac_ctl.v
+rtl/sac/sk_sac_lookup.v
+rtl/sac/sk_sac_park.v
+rtl/sac/sk_sac_plru.v
 rtl/sac/sk_sac_dispatch.v
 rtl/sac/sk_sac_fill.v
 rtl/sac/sk_sac_mem.v
 rtl/seq/sk_seq.v
+rtl/seq/sk_seq_ing.v
 rtl/top/sk_egress_top.v

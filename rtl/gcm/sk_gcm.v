@@ -11,6 +11,7 @@ module sk_gcm #(
     input  wire          job_key256,
     input  wire [  31:0] job_salt,
     input  wire [  63:0] job_seq,
+    input  wire [  63:0] job_iv,
     input  wire [  31:0] job_spi,
     input  wire          job_esn,
     input  wire [ 127:0] job_h,
@@ -30,9 +31,13 @@ module sk_gcm #(
     output wire          gcm_be_tlast,
     output wire          gcm_be_clear,
     output wire [   1:0] gcm_be_kind,
+    input  wire          frm_icv_valid,
+    output wire          gcm_icv_ready,
+    input  wire [ 127:0] frm_icv,
     output wire          gcm_tag_valid,
     input  wire          frm_tag_ready,
-    output wire [ 127:0] gcm_tag
+    output wire [ 127:0] gcm_tag,
+    output wire          gcm_tag_ok
 );
 
   `include "sk_defs.vh"
@@ -150,6 +155,7 @@ module sk_gcm #(
       .job_key256      (job_key256),
       .job_salt        (job_salt),
       .job_seq         (job_seq),
+      .job_iv          (job_iv),
       .job_spi         (job_spi),
       .job_esn         (job_esn),
       .job_h           (job_h),
@@ -328,21 +334,112 @@ module sk_gcm #(
   );
 
   // Queue tags for the back editor
-  sk_fifo #(
-      .WIDTH(BLOCK_W),
-      .DEPTH(SK_GCM_PKT_DEPTH),
-      .CNT_W(SK_GCM_PKT_CNT_W)
-  ) u_tag_fifo (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tag_push),
-      .in_ready (tag_in_ready),
-      .in_data  (tag_in_data),
-      .out_valid(gcm_tag_valid),
-      .out_ready(frm_tag_ready),
-      .out_data (gcm_tag),
-      .count    (tag_count)
-  );
+  generate
+    if (DIRECTION == 0) begin : gen_tag_out
+      sk_fifo #(
+          .WIDTH(BLOCK_W),
+          .DEPTH(SK_GCM_PKT_DEPTH),
+          .CNT_W(SK_GCM_PKT_CNT_W)
+      ) u_tag_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (tag_push),
+          .in_ready (tag_in_ready),
+          .in_data  (tag_in_data),
+          .out_valid(gcm_tag_valid),
+          .out_ready(frm_tag_ready),
+          .out_data (gcm_tag),
+          .count    (tag_count)
+      );
+
+      assign gcm_tag_ok = 1'b0;
+      assign gcm_icv_ready = 1'b0;
+
+      wire unused_icv = &{1'b0, frm_icv_valid, frm_icv};
+    end else begin : gen_tag_check
+      // Queue computed tags and received ICVs apart, because an ICV can
+      // arrive after the last text beat of its packet. A packet's ICV follows
+      // its key job, so the packet credits bound both queues.
+      wire                        calc_valid;
+      wire                        calc_pop;
+      wire [         BLOCK_W-1:0] calc_data;
+      wire [SK_GCM_PKT_CNT_W-1:0] calc_count;
+      wire                        icv_valid;
+      wire                        icv_in_ready;
+      wire [         BLOCK_W-1:0] icv_data;
+      wire [SK_GCM_PKT_CNT_W-1:0] icv_count;
+      wire                        ok_in_ready;
+      wire [SK_GCM_PKT_CNT_W-1:0] ok_count;
+      reg                         cmp_valid_q;
+      reg                         cmp_ok_q;
+
+      sk_fifo #(
+          .WIDTH(BLOCK_W),
+          .DEPTH(SK_GCM_PKT_DEPTH),
+          .CNT_W(SK_GCM_PKT_CNT_W)
+      ) u_calc_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (tag_push),
+          .in_ready (tag_in_ready),
+          .in_data  (tag_in_data),
+          .out_valid(calc_valid),
+          .out_ready(calc_pop),
+          .out_data (calc_data),
+          .count    (calc_count)
+      );
+
+      sk_fifo #(
+          .WIDTH(BLOCK_W),
+          .DEPTH(SK_GCM_PKT_DEPTH),
+          .CNT_W(SK_GCM_PKT_CNT_W)
+      ) u_icv_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (frm_icv_valid & active_q),
+          .in_ready (icv_in_ready),
+          .in_data  (frm_icv),
+          .out_valid(icv_valid),
+          .out_ready(calc_pop),
+          .out_data (icv_data),
+          .count    (icv_count)
+      );
+
+      assign gcm_icv_ready = active_q & icv_in_ready;
+
+      // Compare all 128 bits once both are queued, then register
+      assign calc_pop = calc_valid & icv_valid;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmp_valid_q <= 1'b0;
+          cmp_ok_q    <= 1'b0;
+        end else begin
+          cmp_valid_q <= calc_pop;
+          cmp_ok_q    <= calc_pop & ~|(calc_data ^ icv_data);
+        end
+      end
+
+      sk_fifo #(
+          .WIDTH(1),
+          .DEPTH(SK_GCM_PKT_DEPTH),
+          .CNT_W(SK_GCM_PKT_CNT_W)
+      ) u_tag_fifo (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .in_valid (cmp_valid_q),
+          .in_ready (ok_in_ready),
+          .in_data  (cmp_ok_q),
+          .out_valid(gcm_tag_valid),
+          .out_ready(frm_tag_ready),
+          .out_data (gcm_tag_ok),
+          .count    (ok_count)
+      );
+
+      assign gcm_tag   = {BLOCK_W{1'b0}};
+      assign tag_count = calc_count;
+    end
+  endgenerate
 
   assign tag_pop = gcm_tag_valid & frm_tag_ready;
 

@@ -9,6 +9,7 @@ module sk_gcm_ctr (
     input  wire          job_key256,
     input  wire [  31:0] job_salt,
     input  wire [  63:0] job_seq,
+    input  wire [  63:0] job_iv,
     input  wire [  31:0] job_spi,
     input  wire          job_esn,
     input  wire [ 127:0] job_h,
@@ -37,7 +38,6 @@ module sk_gcm_ctr (
 
   `include "sk_defs.vh"
   `include "sk_gcm_defs.vh"
-  `include "sk_aes_func.vh"
 
   localparam [31:0] J0_COUNTER = 32'd1;
   localparam [SK_GCM_CTR_W-1:0] FIRST_COUNTER = 2;
@@ -119,7 +119,7 @@ module sk_gcm_ctr (
     if (job_take) begin
       job_rk_q     <= job_rk;
       job_key256_q <= job_key256;
-      job_nonce_q  <= {job_salt, job_seq};
+      job_nonce_q  <= {job_salt, job_iv};
       job_beats_q  <= text_beats;
       job_odd_q    <= text_odd;
       job_len_q    <= job_text_len;
@@ -219,9 +219,17 @@ module sk_gcm_ctr (
   assign issue_round_keys = job_rk_q;
 
   // Multiply the AAD block by H
+  wire [SK_GCM_BLOCK_W-1:0] aad_product;
+
+  sk_gf128_mul u_mul_aad (
+      .a      (job_aad_q),
+      .b      (job_h_q),
+      .product(aad_product)
+  );
+
   always @(posedge clk) begin
     if (job_fresh_q) begin
-      aad_hash_q <= sk_gf128_mul(job_aad_q, job_h_q);
+      aad_hash_q <= aad_product;
     end
   end
 

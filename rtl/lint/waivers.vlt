@@ -10,16 +10,17 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/sk_rst_sync.v" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/include/sk_aes_func.vh" -match "*last_key*"
 
 // Register outputs used only by the ingress build or by later statistics
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_udp_port*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_cmd_arg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*buf_free_pages*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_ingress_top.v" -match "*buf_free_pages*"
 
 // evt_in_hold already folds these in, and the top keeps them for visibility
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_enable*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_ready*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_ingress_top.v" -match "*evt_enable*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_ingress_top.v" -match "*evt_ready*"
 
-// The egress parser and front editor have no ingress behaviour yet
-lint_off -rule UNUSEDPARAM -file "*rtl/frm/sk_frm_parse.v" -match "*DIRECTION*"
+// The egress front editor has no ingress behaviour; sk_frm_front_ing is the ingress one
 lint_off -rule UNUSEDPARAM -file "*rtl/frm/sk_frm_front.v" -match "*DIRECTION*"
 
 // FIFO counts, input readies and popped valids are read by the bound checker

@@ -117,6 +117,12 @@ module sk_egress_top (
   wire [   7:0] frm_dsc_tos;
   wire [   1:0] frm_dsc_kind;
   wire [   7:0] frm_dsc_rsn;
+  wire [  31:0] frm_dsc_spi;
+  wire [   7:0] frm_dsc_lai;
+  wire [  31:0] frm_dsc_seq_lo;
+  wire [  63:0] frm_dsc_iv;
+  wire          frm_dsc_udp;
+  wire [  13:0] frm_dsc_text_len;
 
   // Dispatch job
   wire          sac_job_valid;
@@ -146,6 +152,12 @@ module sk_egress_top (
   wire [ 127:0] job_h;
   wire [ 127:0] job_h2;
   wire [  31:0] job_salt;
+  wire [  63:0] job_iv;
+  wire [   7:0] job_line;
+  wire [  15:0] job_nat_adj;
+  wire          seq_cm_ready;
+  wire          seq_cv_valid;
+  wire          seq_cv_ok;
   wire          sac_fj_valid;
   wire          frm_fj_ready;
   wire          sac_bj_valid;
@@ -174,6 +186,8 @@ module sk_egress_top (
   wire          gcm_tag_valid;
   wire          frm_tag_ready;
   wire [ 127:0] gcm_tag;
+  wire          gcm_icv_ready;
+  wire          gcm_tag_ok;
 
   // Records, commands, events and registers
   wire          frm_rec_valid;
@@ -185,6 +199,7 @@ module sk_egress_top (
   wire [  11:0] evt_cmd_sa;
   wire [   7:0] evt_cmd_tag;
   wire [  31:0] evt_cmd_arg;
+  wire [   7:0] evt_cmd_lai;
   wire          sac_cmd_done;
   wire [   7:0] sac_cmd_done_tag;
   wire [   7:0] sac_cmd_done_status;
@@ -192,6 +207,7 @@ module sk_egress_top (
   wire [  11:0] sac_cmd_done_sa;
   wire          sac_evt_valid;
   wire [  63:0] sac_evt_data;
+  wire [   2:0] sac_evt_lost;
   wire          seq_evt_valid;
   wire [  63:0] seq_evt_data;
   wire [   1:0] sac_ecc_corr;
@@ -266,7 +282,14 @@ module sk_egress_top (
       .frm_dsc_proto   (frm_dsc_proto),
       .frm_dsc_tos     (frm_dsc_tos),
       .frm_dsc_kind    (frm_dsc_kind),
-      .frm_dsc_rsn     (frm_dsc_rsn)
+      .frm_dsc_rsn     (frm_dsc_rsn),
+      .frm_dsc_spi     (frm_dsc_spi),
+      .frm_dsc_lai     (frm_dsc_lai),
+      .frm_dsc_seq_lo  (frm_dsc_seq_lo),
+      .frm_dsc_iv      (frm_dsc_iv),
+      .frm_dsc_udp     (frm_dsc_udp),
+      .frm_dsc_text_len(frm_dsc_text_len),
+      .evt_udp_port    (evt_udp_port)
   );
 
   sk_sac #(
@@ -286,6 +309,10 @@ module sk_egress_top (
       .frm_dsc_tos        (frm_dsc_tos),
       .frm_dsc_kind       (frm_dsc_kind),
       .frm_dsc_rsn        (frm_dsc_rsn),
+      .frm_dsc_seq_lo     (frm_dsc_seq_lo),
+      .frm_dsc_iv         (frm_dsc_iv),
+      .frm_dsc_udp        (frm_dsc_udp),
+      .frm_dsc_text_len   (frm_dsc_text_len),
       .sac_job_valid      (sac_job_valid),
       .sac_job_ready      (sac_job_ready),
       .job_kind           (job_kind),
@@ -313,6 +340,18 @@ module sk_egress_top (
       .job_h              (job_h),
       .job_h2             (job_h2),
       .job_salt           (job_salt),
+      .job_iv             (job_iv),
+      .job_line           (job_line),
+      .job_nat_adj        (job_nat_adj),
+      .frm_cm_valid       (1'b0),
+      .seq_cm_ready       (seq_cm_ready),
+      .frm_cm_commit      (1'b0),
+      .frm_cm_line        (8'd0),
+      .frm_cm_sa          (12'd0),
+      .frm_cm_seq         (64'd0),
+      .frm_cm_len         (14'd0),
+      .seq_cv_valid       (seq_cv_valid),
+      .seq_cv_ok          (seq_cv_ok),
       .m_axi_awid         (m_axi_awid),
       .m_axi_awaddr       (m_axi_awaddr),
       .m_axi_awlen        (m_axi_awlen),
@@ -355,6 +394,7 @@ module sk_egress_top (
       .sac_cmd_done_sa    (sac_cmd_done_sa),
       .sac_evt_valid      (sac_evt_valid),
       .sac_evt_data       (sac_evt_data),
+      .sac_evt_lost       (sac_evt_lost),
       .seq_evt_valid      (seq_evt_valid),
       .seq_evt_data       (seq_evt_data),
       .sac_ecc_corr       (sac_ecc_corr)
@@ -413,6 +453,7 @@ module sk_egress_top (
       .job_key256   (job_key256),
       .job_salt     (job_salt),
       .job_seq      (job_seq),
+      .job_iv       (job_seq),
       .job_spi      (job_spi),
       .job_esn      (job_esn),
       .job_h        (job_h),
@@ -432,9 +473,13 @@ module sk_egress_top (
       .gcm_be_tlast (gcm_be_tlast),
       .gcm_be_clear (gcm_be_clear),
       .gcm_be_kind  (gcm_be_kind),
+      .frm_icv_valid(1'b0),
+      .gcm_icv_ready(gcm_icv_ready),
+      .frm_icv      (128'd0),
       .gcm_tag_valid(gcm_tag_valid),
       .frm_tag_ready(frm_tag_ready),
-      .gcm_tag      (gcm_tag)
+      .gcm_tag      (gcm_tag),
+      .gcm_tag_ok   (gcm_tag_ok)
   );
 
   sk_frm_back #(
@@ -516,6 +561,7 @@ module sk_egress_top (
       .evt_cmd_sa         (evt_cmd_sa),
       .evt_cmd_tag        (evt_cmd_tag),
       .evt_cmd_arg        (evt_cmd_arg),
+      .evt_cmd_lai        (evt_cmd_lai),
       .sac_cmd_done       (sac_cmd_done),
       .sac_cmd_done_tag   (sac_cmd_done_tag),
       .sac_cmd_done_status(sac_cmd_done_status),
@@ -523,9 +569,20 @@ module sk_egress_top (
       .sac_cmd_done_sa    (sac_cmd_done_sa),
       .sac_evt_valid      (sac_evt_valid),
       .sac_evt_data       (sac_evt_data),
+      .sac_evt_lost       (sac_evt_lost),
       .seq_evt_valid      (seq_evt_valid),
       .seq_evt_data       (seq_evt_data),
       .sac_ecc_corr       (sac_ecc_corr),
+      .sac_ecc_uncorr     (2'd0),
+      .s_axis_pkt_tvalid  (s_axis_pkt_tvalid),
+      .s_axis_pkt_tready  (s_axis_pkt_tready),
+      .s_axis_pkt_tkeep   (s_axis_pkt_tkeep),
+      .s_axis_pkt_tlast   (s_axis_pkt_tlast),
+      .m_axis_pkt_tvalid  (m_axis_pkt_tvalid),
+      .m_axis_pkt_tready  (m_axis_pkt_tready),
+      .m_axis_pkt_tkeep   (m_axis_pkt_tkeep),
+      .m_axis_pkt_tlast   (m_axis_pkt_tlast),
+      .m_axis_pkt_tuser   (m_axis_pkt_tuser),
       .frm_rec_valid      (frm_rec_valid),
       .evt_rec_ready      (evt_rec_ready),
       .frm_rec_data       (frm_rec_data),
@@ -534,5 +591,21 @@ module sk_egress_top (
       .m_axis_rec_tdata   (m_axis_rec_tdata),
       .m_axis_rec_tlast   (m_axis_rec_tlast)
   );
+
+  // Sink the ingress outputs of shared units
+  wire unused_ingress = &{
+    1'b0,
+    gcm_icv_ready,
+    gcm_tag_ok,
+    evt_cmd_lai,
+    frm_dsc_spi,
+    frm_dsc_lai,
+    job_iv,
+    job_line,
+    job_nat_adj,
+    seq_cm_ready,
+    seq_cv_valid,
+    seq_cv_ok
+  };
 
 endmodule

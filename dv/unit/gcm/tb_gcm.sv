@@ -90,6 +90,10 @@ module tb_gcm #(
   logic gcm_tag_valid;
   logic frm_tag_ready = 1'b0;
   logic [127:0] gcm_tag;
+  logic gcm_tag_ok;
+  logic frm_icv_valid = 1'b0;
+  logic gcm_icv_ready;
+  logic [127:0] frm_icv = '0;
 
   int unsigned cycle;
   int passed = 0;
@@ -125,6 +129,7 @@ module tb_gcm #(
       .job_key256   (job_key256),
       .job_salt     (job_salt),
       .job_seq      (job_seq),
+      .job_iv       (job_seq),
       .job_spi      (job_spi),
       .job_esn      (job_esn),
       .job_h        (job_h),
@@ -144,10 +149,23 @@ module tb_gcm #(
       .gcm_be_tlast (gcm_be_tlast),
       .gcm_be_clear (gcm_be_clear),
       .gcm_be_kind  (gcm_be_kind),
+      .frm_icv_valid(frm_icv_valid),
+      .gcm_icv_ready(gcm_icv_ready),
+      .frm_icv      (frm_icv),
       .gcm_tag_valid(gcm_tag_valid),
       .frm_tag_ready(frm_tag_ready),
-      .gcm_tag      (gcm_tag)
+      .gcm_tag      (gcm_tag),
+      .gcm_tag_ok   (gcm_tag_ok)
   );
+
+  // Every third ingress packet carries an ICV with one bit flipped
+  function automatic bit forged(int i);
+    return (i % 3) == 2;
+  endfunction
+
+  function automatic bit [127:0] icv_of(int i);
+    return forged(i) ? items[i].tag ^ (128'd1 << (i % 128)) : items[i].tag;
+  endfunction
 
   function automatic bit [31:0] keep_of(int bytes);
     return bytes >= 32 ? 32'hffff_ffff : (32'd1 << bytes) - 32'd1;
@@ -360,6 +378,19 @@ module tb_gcm #(
     finished++;
   endtask
 
+  // Offer the received ICVs of processed packets in order (ingress)
+  task automatic drive_icvs();
+    if (DIRECTION == 0) return;
+    for (int i = 0; i < items.size() && !abort; i++) begin
+      if (items[i].kind != SK_KIND_PROCESS) continue;
+      frm_icv_valid <= 1'b1;
+      frm_icv <= icv_of(i);
+      @(posedge clk);
+      while (!gcm_icv_ready && !abort) @(posedge clk);
+    end
+    frm_icv_valid <= 1'b0;
+  endtask
+
   // Compare tags in packet order
   task automatic watch_tags();
     int i = 0;
@@ -370,9 +401,13 @@ module tb_gcm #(
       @(posedge clk);
       if (gcm_tag_valid && frm_tag_ready) begin
         progress_cycle = cycle;
-        if (gcm_tag !== items[i].tag)
-          $display("gcm: item %0d tag %h expected %h", i, gcm_tag, items[i].tag);
-        check(gcm_tag === items[i].tag, $sformatf("tag of item %0d", i));
+        if (DIRECTION == 0) begin
+          if (gcm_tag !== items[i].tag)
+            $display("gcm: item %0d tag %h expected %h", i, gcm_tag, items[i].tag);
+          check(gcm_tag === items[i].tag, $sformatf("tag of item %0d", i));
+        end else begin
+          check(gcm_tag_ok === !forged(i), $sformatf("tag verdict of item %0d", i));
+        end
         i++;
       end
     end
@@ -399,6 +434,7 @@ module tb_gcm #(
     finished = 0;
     fork
       drive_jobs();
+      drive_icvs();
       drive_stream();
       watch_output();
       watch_tags();
@@ -488,12 +524,14 @@ module tb_gcm #(
     finished = 0;
     fork
       drive_jobs();
+      drive_icvs();
       drive_stream();
       watch_output();
       watch_tags();
       reset_during($urandom_range(1500, 300));
     join
     sac_kj_valid  <= 1'b0;
+    frm_icv_valid <= 1'b0;
     frm_fe_tvalid <= 1'b0;
     check_reset_quiet(4);
     abort = 1'b0;

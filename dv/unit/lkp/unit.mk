@@ -1,7 +1,7 @@
 # SA table unit test
 
 LKP_UNIT_DIR   := dv/unit/lkp
-LKP_UNIT_BUILD := build/lkp
+LKP_UNIT_BUILD := $(BUILD)/lkp
 LKP_UNIT_RTL   := rtl/common/sk_ram_sp.v rtl/common/sk_fifo.v rtl/lkp/sk_lkp.v
 LKP_UNIT_SVA   := dv/sva/sk_fifo_sva.sv dv/sva/sk_lkp_sva.sv
 LKP_UNIT_TB    := $(LKP_UNIT_DIR)/tb_lkp.sv
@@ -21,7 +21,7 @@ test-lkp:
 	  > $(LKP_UNIT_BUILD)/tb_lkp.build.log 2>&1 \
 	  || (cat $(LKP_UNIT_BUILD)/tb_lkp.build.log; exit 1)
 	@echo "test-lkp: running tb_lkp"
-	@$(LKP_UNIT_BUILD)/tb_lkp/Vtb_lkp +verilator+seed+1 +verilator+rand+reset+2 \
-	  > $(LKP_UNIT_BUILD)/tb_lkp.log 2>&1; \
-	  status=$$?; cat $(LKP_UNIT_BUILD)/tb_lkp.log; \
+	@status=0; $(LKP_UNIT_BUILD)/tb_lkp/Vtb_lkp +verilator+seed+1 +verilator+rand+reset+2 \
+	  > $(LKP_UNIT_BUILD)/tb_lkp.log 2>&1 || status=$$?; \
+	  cat $(LKP_UNIT_BUILD)/tb_lkp.log; \
 	  test $$status -eq 0 && grep -q "^lkp: [0-9]* passed, 0 failed" $(LKP_UNIT_BUILD)/tb_lkp.log

@@ -1,0 +1,41 @@
++incdir+rtl/include
+rtl/common/sk_aes_key_step.v
+rtl/common/sk_aes_round.v
+rtl/common/sk_aes_sbox.v
+rtl/common/sk_bank_ram.v
+rtl/common/sk_fifo.v
+rtl/common/sk_gf128_mul.v
+rtl/common/sk_ram_1r1w.v
+rtl/common/sk_ram_sp.v
+rtl/common/sk_rst_sync.v
+rtl/common/sk_secded_dec.v
+rtl/common/sk_secded_enc.v
+rtl/buf/sk_buf.v
+rtl/buf/sk_buf_free.v
+rtl/buf/sk_buf_rd.v
+rtl/evt/sk_evt.v
+rtl/frm/sk_frm_back_ing.v
+rtl/frm/sk_frm_back_ing_chk.v
+rtl/frm/sk_frm_back_ing_emit.v
+rtl/frm/sk_frm_back_ing_rel.v
+rtl/frm/sk_frm_front_ing.v
+rtl/frm/sk_frm_parse.v
+rtl/gcm/sk_gcm.v
+rtl/gcm/sk_gcm_aes.v
+rtl/gcm/sk_gcm_ctr.v
+rtl/gcm/sk_gcm_ghash.v
+rtl/gcm/sk_gcm_rfifo.v
+rtl/gcm/sk_gcm_xor.v
+rtl/lkp/sk_lkp.v
+rtl/sac/sk_sac.v
+rtl/sac/sk_sac_cmd.v
+rtl/sac/sk_sac_ctl.v
+rtl/sac/sk_sac_lookup.v
+rtl/sac/sk_sac_park.v
+rtl/sac/sk_sac_plru.v
+rtl/sac/sk_sac_dispatch.v
+rtl/sac/sk_sac_fill.v
+rtl/sac/sk_sac_mem.v
+rtl/seq/sk_seq.v
+rtl/seq/sk_seq_ing.v
+rtl/top/sk_ingress_top.v
