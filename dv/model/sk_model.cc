@@ -121,6 +121,11 @@ void put_be64(uint8_t* p, uint64_t v) {
   for (int i = 0; i < 8; i++) p[i] = static_cast<uint8_t>(v >> (56 - 8 * i));
 }
 
+// LEASE stops at the largest 64-bit number instead of wrapping
+uint64_t lease_add(uint64_t base, uint64_t step) {
+  return base > ~0ULL - step ? ~0ULL : base + step;
+}
+
 uint64_t get_le(const uint8_t* p, int size) {
   uint64_t v = 0;
   for (int i = size - 1; i >= 0; i--) v = (v << 8) | p[i];
@@ -216,7 +221,7 @@ bool fetch(SaState& sa, bool ingress) {
                                               : get_le(image + kOffSeq, 8);
   sa.flags = flags;
   sa.seq = start;
-  sa.lease = start + kLeaseStep;
+  sa.lease = lease_add(start, kLeaseStep);
   sa.bytes = get_le(image + kOffBytes, 8);
   sa.pkts = get_le(image + kOffPkts, 8);
   sa.state = state | kStateCheckedOut;
@@ -474,8 +479,8 @@ int skm_egress(int sa, int ordinal, const unsigned char* pkt, int len,
 
   // Assign the number and extend the lease ahead of need
   state.seq += 1;
-  if (state.lease - state.seq < kLeaseLow) {
-    state.lease += kLeaseStep;
+  if (state.lease - state.seq < kLeaseLow && state.lease != ~0ULL) {
+    state.lease = lease_add(state.lease, kLeaseStep);
     put_le(state.image.data() + kOffLease, 8, state.lease);
   }
 
@@ -540,13 +545,17 @@ int skm_ctx_compare(int sa, const unsigned char* ctx) {
     if (ctx[i] != expected[i]) return i;
   }
 
-  // Allow the lease of any refetch since the last sync
+  // Allow the lease of any refetch since the last sync. Without ESN the
+  // lease may also stop at 2^32 - 1, because the specification leaves open
+  // whether "the largest number" is the SA's or the field's.
   if (g_model.sa[sa].fetched) {
     uint64_t seq = get_le(ctx + kOffSeq, 8);
     uint64_t lease = get_le(ctx + kOffLease, 8);
-    if (lease < seq + kLeaseLow || lease > seq + kLeaseStep + kLeaseLow - 1) {
-      return kOffLease;
-    }
+    uint64_t low = lease_add(seq, kLeaseLow);
+    uint64_t high = lease_add(seq, kLeaseStep + kLeaseLow - 1);
+    bool esn = (g_model.sa[sa].flags & kFlagEsn) != 0;
+    if (!esn && low > 0xFFFFFFFFULL && seq <= 0xFFFFFFFFULL) low = 0xFFFFFFFFULL;
+    if (lease < low || lease > high) return kOffLease;
   }
   return -1;
 }

@@ -10,9 +10,9 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from cryptography.hazmat.primitives.ciphers.aead import AESGCM  # noqa: E402
-from scapy.layers.inet import IP, TCP, UDP  # noqa: E402
+from scapy.layers.inet import ICMP, IP, TCP, UDP  # noqa: E402
 from scapy.layers.inet6 import IPv6  # noqa: E402
-from scapy.layers.ipsec import ESP, SecurityAssociation  # noqa: E402
+from scapy.layers.ipsec import ESP, SecurityAssociation, _ESPPlain  # noqa: E402
 from scapy.packet import Raw  # noqa: E402
 
 from sk_context import (  # noqa: E402
@@ -21,9 +21,15 @@ from sk_context import (  # noqa: E402
 
 SEED = 4303
 UDP_PORT = 4500
+WINDOW = 1024
 CASE_FILE = "ingress_gcm.txt"
 REASON_REPLAY = 0x0C
+REASON_BELOW = 0x0D
 REASON_ICV = 0x0E
+REASON_PAD = 0x0F
+REASON_DUMMY = 0x12
+REASON_ECN = 0x14
+PROTO_DUMMY = 59
 
 # SA index, flags and window top of every generated SA
 SA_PLAN = [
@@ -35,6 +41,7 @@ SA_PLAN = [
     (130, FLAG_TUNNEL | FLAG_OUTER_V6 | FLAG_UDP, 77),
     (4000, FLAG_UDP | FLAG_ESN | FLAG_KEY256, (5 << 32) + 9),
     (4095, FLAG_OUTER_V6 | FLAG_UDP | FLAG_ESN, (1 << 33) - 1),
+    (2047, FLAG_UDP, 3000),
 ]
 PACKETS_PER_SA = 4
 
@@ -44,7 +51,9 @@ HEADER_LINES = [
     "# sa <sa index> <local-address index> <context, 512 bytes>",
     "# pkt <ordinal> <local-address index> <sa index> <expect> <sequence>"
     " <input packet> <expected output or ->",
-    "# expect is deliver or a drop reason (drop:0x0c replay, drop:0x0e ICV).",
+    "# expect is deliver, bypass (sa index and sequence 0) or drop:<reason>"
+    " (0x0c replay, 0x0d below the window, 0x0e ICV, 0x0f pad, 0x12 dummy,"
+    " 0x14 CE on Not-ECT).",
 ]
 
 
@@ -52,7 +61,27 @@ def random_bytes(rng, count):
     return bytes(rng.getrandbits(8) for _ in range(count))
 
 
-def inner_packet(rng, version, ecn):
+def ones_add(a, b):
+    total = a + b
+    return (total & 0xFFFF) + (total >> 16)
+
+
+def ones_sum(data):
+    if len(data) % 2:
+        data += b"\0"
+    total = 0
+    for (word,) in struct.iter_unpack("!H", data):
+        total = ones_add(total, word)
+    return total
+
+
+def traffic_class(packet):
+    if packet[0] >> 4 == 4:
+        return packet[1]
+    return ((packet[0] & 0xF) << 4) | (packet[1] >> 4)
+
+
+def inner_packet(rng, version, ecn, addresses=None):
     size = rng.choice([0, 1, 2, 3, rng.randrange(4, 200),
                        rng.randrange(200, 1400)])
     payload = Raw(random_bytes(rng, size))
@@ -65,12 +94,16 @@ def inner_packet(rng, version, ecn):
                     ttl=rng.randrange(1, 256),
                     tos=(rng.randrange(64) << 2) | ecn,
                     id=rng.randrange(65536))
+        if isinstance(upper, UDP) and rng.random() < 0.25:
+            upper.chksum = 0
     else:
         header = IPv6(src="2001:db8:10::%x" % rng.randrange(1, 65536),
                       dst="2001:db8:20::%x" % rng.randrange(1, 65536),
                       hlim=rng.randrange(1, 256),
                       tc=(rng.randrange(64) << 2) | ecn,
                       fl=rng.randrange(1 << 20))
+    if addresses is not None:
+        header.src, header.dst = addresses
     return bytes(header / upper / payload)
 
 
@@ -86,14 +119,23 @@ def outer_header(rng, flags, ecn):
               id=rng.randrange(65536), flags="DF")
 
 
-def set_ce(packet):
-    """Mark CE in an inner packet as the decapsulator must (RFC 6040)."""
+def with_ecn(packet, ecn):
+    """Set the ECN field, updating the IPv4 checksum."""
     if packet[0] >> 4 == 4:
         header = IP(packet)
-        header.tos |= 3
+        header.tos = (header.tos & 0xFC) | ecn
         del header.chksum
         return bytes(header)
-    return packet[:1] + bytes([packet[1] | 0x30]) + packet[2:]
+    return packet[:1] + bytes([(packet[1] & 0xCF) | (ecn << 4)]) + packet[2:]
+
+
+def decapsulated_ecn(outer, inner):
+    """RFC 6040 normal mode, or None where the packet must drop."""
+    if outer == 3:
+        return None if inner == 0 else 3
+    if outer == 1 and inner == 2:
+        return 1
+    return inner
 
 
 def udp6_checksum(wire):
@@ -105,41 +147,193 @@ def udp6_checksum(wire):
     return bytes(rebuilt)
 
 
-def encrypt(ctx, rng, packet, seq):
-    """Build the ESP packet with an IV unrelated to the sequence number."""
-    flags = ctx.flags
-    tunnel_header = None
-    outer_ecn = 0
-    if flags & FLAG_TUNNEL:
-        inner_ecn = (packet[1] if packet[0] >> 4 == 4
-                     else ((packet[0] & 0xF) << 4 | packet[1] >> 4)) & 3
-        outer_ecn = 3 if inner_ecn and rng.random() < 0.5 else inner_ecn
-        tunnel_header = outer_header(rng, flags, outer_ecn)
-    nat_t = None
-    if flags & FLAG_UDP:
-        nat_t = UDP(sport=rng.randrange(1024, 65536), dport=UDP_PORT)
-    esn = bool(flags & FLAG_ESN)
-    sa = SecurityAssociation(
-        ESP, spi=ctx.spi, seq_num=seq & 0xFFFFFFFF, crypt_algo="AES-GCM",
-        crypt_key=ctx.key_bytes + ctx.salt, tunnel_header=tunnel_header,
-        nat_t_header=nat_t, esn_en=esn, esn=seq >> 32)
-    inner = IPv6(packet) if packet[0] >> 4 == 6 else IP(packet)
-    iv = random_bytes(rng, 8)
-    wire = bytes(sa.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv,
-                            esn_en=esn, esn=seq >> 32))
-
-    if nat_t is not None:
-        wire = udp6_checksum(wire)
-    expected = packet
-    if outer_ecn == 3:
-        expected = set_ce(packet)
-    return wire, expected
+def header_length(packet):
+    return 40 if packet[0] >> 4 == 6 else 20
 
 
-def verify(ctx, wire, seq, expected_plain):
+def address_bytes(header):
+    return header[8:40] if header[0] >> 4 == 6 else header[12:20]
+
+
+def nat_adjust(original, received):
+    """Checksum adjustment: original address sum minus the received one."""
+    return ones_add(ones_sum(original), ~ones_sum(received) & 0xFFFF)
+
+
+def transport_expect(ctx, packet, wire):
+    """Delivered transport packet: received header, adjusted checksum."""
+    length = header_length(wire)
+    payload = bytearray(packet[length:])
+    next_header = packet[6] if length == 40 else packet[9]
+    if ctx.has(FLAG_UDP):
+        field = None
+        if next_header == 6 and len(payload) >= 18:
+            field = 16
+        elif (next_header == 17 and len(payload) >= 8
+              and payload[6:8] != b"\0\0"):
+            field = 6
+        if field is not None:
+            check = struct.unpack_from("!H", payload, field)[0]
+            struct.pack_into("!H", payload, field,
+                             ones_add(check, ctx.adjust))
+    header = bytearray(wire[:length])
+    if length == 40:
+        struct.pack_into("!H", header, 4, len(payload))
+        header[6] = next_header
+        return bytes(header) + bytes(payload)
+    header[9] = next_header
+    struct.pack_into("!H", header, 2, 20 + len(payload))
+    rebuilt = IP(bytes(header))
+    del rebuilt.chksum
+    return bytes(rebuilt)[:20] + bytes(payload)
+
+
+def upper_checksum_ok(packet):
+    """Check a delivered transport packet's TCP or UDP checksum."""
+    length = header_length(packet)
+    next_header = packet[6] if length == 40 else packet[9]
+    payload = packet[length:]
+    if next_header not in (6, 17) or len(payload) < 8:
+        return True
+    if next_header == 17 and payload[6:8] == b"\0\0":
+        return True
+    total = ones_sum(address_bytes(packet))
+    total = ones_add(total, next_header)
+    total = ones_add(total, len(payload))
+    return ones_add(total, ones_sum(bytes(payload))) == 0xFFFF
+
+
+class Peer:
+    """Sending side of one SA, with scapy's ESP implementation."""
+
+    def __init__(self, rng, ctx):
+        self.rng = rng
+        self.ctx = ctx
+        self.sa = SecurityAssociation(
+            ESP, spi=ctx.spi, crypt_algo="AES-GCM",
+            crypt_key=ctx.key_bytes + ctx.salt,
+            esn_en=ctx.has(FLAG_ESN))
+        self.received = None
+
+    def headers(self, packet, outer_ecn):
+        """Outer IP header and UDP header for one packet."""
+        flags = self.ctx.flags
+        if flags & FLAG_TUNNEL:
+            header = outer_header(self.rng, flags, outer_ecn)
+        else:
+            length = header_length(packet)
+            header = (IPv6 if length == 40 else IP)(packet[:length])
+            header.remove_payload()
+        udp = None
+        if flags & FLAG_UDP:
+            udp = UDP(sport=self.rng.randrange(1024, 65536), dport=UDP_PORT)
+        return header, udp
+
+    def finish(self, wire):
+        """Rewrite the addresses as the NAT does and fix the checksums."""
+        if self.received is not None:
+            length = header_length(wire)
+            header = bytearray(wire[:length])
+            if length == 40:
+                header[8:40] = self.received
+            else:
+                header[12:20] = self.received
+                rebuilt = IP(bytes(header))
+                del rebuilt.chksum
+                header = bytes(rebuilt)[:20]
+            wire = bytes(header) + wire[length:]
+        if self.ctx.has(FLAG_UDP):
+            wire = udp6_checksum(wire)
+        return wire
+
+    def encrypt(self, packet, seq, outer_ecn=0):
+        """Whole packet through SecurityAssociation.encrypt."""
+        header, udp = self.headers(packet, outer_ecn)
+        sa = SecurityAssociation(
+            ESP, spi=self.ctx.spi, seq_num=seq & 0xFFFFFFFF,
+            crypt_algo="AES-GCM",
+            crypt_key=self.ctx.key_bytes + self.ctx.salt,
+            tunnel_header=header if self.ctx.has(FLAG_TUNNEL) else None,
+            nat_t_header=udp, esn_en=self.ctx.has(FLAG_ESN), esn=seq >> 32)
+        inner = IPv6(packet) if packet[0] >> 4 == 6 else IP(packet)
+        iv = random_bytes(self.rng, 8)
+        wire = bytes(sa.encrypt(inner, seq_num=seq & 0xFFFFFFFF, iv=iv,
+                                esn_en=self.ctx.has(FLAG_ESN),
+                                esn=seq >> 32))
+        return self.finish(wire)
+
+    def seal(self, packet, seq, next_header, aad_high=None, bad_pad=False):
+        """ESP packet built from scapy's pad and encrypt steps, for trailers
+        that SecurityAssociation.encrypt cannot make."""
+        tunnel = self.ctx.has(FLAG_TUNNEL)
+        data = packet if tunnel else packet[header_length(packet):]
+        iv = random_bytes(self.rng, 8)
+        plain = _ESPPlain(spi=self.ctx.spi, seq=seq & 0xFFFFFFFF, iv=iv,
+                          data=Raw(data), nh=next_header)
+        plain = self.sa.crypt_algo.pad(plain)
+        if bad_pad:
+            count = plain.padlen or 4
+            plain.padding = bytes(range(1, count)) + bytes([count + 1])
+            plain.padlen = count
+        high = seq >> 32 if aad_high is None else aad_high
+        esp = bytes(self.sa.crypt_algo.encrypt(
+            self.sa, plain, self.sa.crypt_key, self.sa.crypt_icv_size,
+            esn_en=self.ctx.has(FLAG_ESN), esn=high))
+
+        # Frame it as scapy's encrypt would
+        header, udp = self.headers(packet if not tunnel else
+                                   inner_packet(self.rng, 4, 0), 0)
+        if udp is not None:
+            udp.chksum = 0
+            framed = header / udp / Raw(esp)
+        else:
+            framed = header / Raw(esp)
+        if header.version == 4:
+            framed.proto = 17 if udp is not None else 50
+            del framed.len
+            del framed.chksum
+        else:
+            framed.nh = 17 if udp is not None else 50
+            del framed.plen
+        return self.finish(bytes(framed))
+
+
+class Window:
+    """Receiver state as RFC 4303 Appendix A and section 3.4.3 give it."""
+
+    def __init__(self, top, esn):
+        self.top = top
+        self.esn = esn
+        self.seen = set()
+
+    def infer(self, low):
+        if not self.esn:
+            return low
+        top_high, top_low = self.top >> 32, self.top & 0xFFFFFFFF
+        floor = (top_low - WINDOW + 1) & 0xFFFFFFFF
+        if top_low >= WINDOW - 1:
+            high = top_high + 1 if low < floor else top_high
+        else:
+            high = top_high - 1 if low >= floor else top_high
+        if high < 0 or high >= 1 << 32:
+            return None
+        return (high << 32) | low
+
+    def verdict(self, number):
+        if number is None or number == 0 or self.top - number >= WINDOW:
+            return REASON_BELOW
+        if number in self.seen:
+            return REASON_REPLAY
+        return None
+
+    def accept(self, number):
+        self.top = max(self.top, number)
+        self.seen.add(number)
+
+
+def verify(ctx, wire, seq, packet):
     """Decrypt again with AESGCM, as an independent check of the case."""
-    header_len = 40 if wire[0] >> 4 == 6 else 20
-    offset = header_len + (8 if ctx.flags & FLAG_UDP else 0)
+    offset = header_length(wire) + (8 if ctx.flags & FLAG_UDP else 0)
     esp = wire[offset:]
     spi, seq_low = struct.unpack_from("!II", esp, 0)
     if ctx.flags & FLAG_ESN:
@@ -147,64 +341,179 @@ def verify(ctx, wire, seq, expected_plain):
     else:
         aad = struct.pack("!II", spi, seq_low)
     text = AESGCM(ctx.key_bytes).decrypt(ctx.salt + esp[8:16], esp[16:], aad)
-    pad = text[-2]
-    inner_len = len(text) - pad - 2
+    inner_len = len(text) - text[-2] - 2
     if ctx.flags & FLAG_TUNNEL:
-        return text[:inner_len] == expected_plain
-    return text[:inner_len] == expected_plain[40 if wire[0] >> 4 == 6 else 20:]
+        return text[:inner_len] == packet
+    return text[:inner_len] == packet[header_length(packet):]
+
+
+class Writer:
+    def __init__(self):
+        self.lines = list(HEADER_LINES)
+        self.ordinal = 0
+        self.checks = [0, 0]
+
+    def check(self, ok, what):
+        self.checks[0 if ok else 1] += 1
+        if not ok:
+            print("  FAIL %s" % what)
+
+    def packet(self, local, sa_index, expect, seq, wire, expected=None):
+        self.lines.append("pkt %d %d %d %s %d %s %s" % (
+            self.ordinal, local, sa_index, expect, seq, wire.hex(),
+            expected.hex() if expected is not None else "-"))
+        self.ordinal += 1
+
+
+def sa_cases(rng, out, sa_index, extra, top):
+    local = rng.randrange(256)
+    flags = FLAG_VALID | FLAG_INGRESS | extra
+    ctx = Context(flags=flags, spi=rng.randrange(0x100, 1 << 32),
+                  salt=random_bytes(rng, 4), key=random_bytes(rng, 32),
+                  seq=top)
+    peer = Peer(rng, ctx)
+    tunnel = bool(flags & FLAG_TUNNEL)
+    version = 6 if flags & FLAG_OUTER_V6 else 4
+    window = Window(top, bool(flags & FLAG_ESN))
+
+    # Put transport UDP SAs behind a NAT that rewrites the outer addresses
+    addresses = None
+    if not tunnel and flags & FLAG_UDP:
+        sent = inner_packet(rng, version, 0)
+        received = inner_packet(rng, version, 0)
+        addresses = (IPv6 if version == 6 else IP)(sent)
+        addresses = (addresses.src, addresses.dst)
+        peer.received = address_bytes(received)
+        ctx.adjust = nat_adjust(address_bytes(sent), peer.received)
+    out.lines.append("sa %d %d %s" % (sa_index, local, ctx.pack().hex()))
+    print("  sa %d local %d flags 0x%03x top %d adjust 0x%04x"
+          % (sa_index, local, flags, top, ctx.adjust))
+
+    def inner(ecn=None):
+        if ecn is None:
+            ecn = rng.choice([0, 1, 2])
+        if tunnel:
+            return inner_packet(rng, rng.choice([4, 6]), ecn)
+        return inner_packet(rng, version, ecn, addresses)
+
+    def next_header(packet):
+        if tunnel:
+            return 41 if packet[0] >> 4 == 6 else 4
+        return packet[6] if version == 6 else packet[9]
+
+    def deliver(seq, packet):
+        outer_ecn = 0
+        expected = packet
+        if tunnel:
+            inner_ecn = traffic_class(packet) & 3
+            outer_ecn = rng.choice([inner_ecn, inner_ecn, 3, 1, 2, 0])
+            ecn = decapsulated_ecn(outer_ecn, inner_ecn)
+            if ecn is None:
+                outer_ecn, ecn = inner_ecn, inner_ecn
+            if ecn != inner_ecn:
+                expected = with_ecn(packet, ecn)
+        wire = peer.encrypt(packet, seq, outer_ecn)
+        number = window.infer(seq & 0xFFFFFFFF)
+        out.check(number == seq, "sa %d number %d inferred as %s"
+                  % (sa_index, seq, number))
+        out.check(verify(ctx, wire, seq, packet),
+                  "sa %d AESGCM check" % sa_index)
+        if not tunnel:
+            expected = transport_expect(ctx, packet, wire)
+            out.check(upper_checksum_ok(expected),
+                      "sa %d upper checksum of the delivered packet"
+                      % sa_index)
+        verdict = window.verdict(number)
+        if verdict is None:
+            window.accept(number)
+            out.packet(local, sa_index, "deliver", seq, wire, expected)
+        else:
+            out.packet(local, sa_index, "drop:0x%02x" % verdict, seq, wire)
+        return wire
+
+    def drop(reason, seq, wire):
+        out.packet(local, sa_index, "drop:0x%02x" % reason, seq, wire)
+
+    # In-order packets above the window top
+    first_wire = None
+    for number in range(PACKETS_PER_SA):
+        wire = deliver(top + 1 + number, inner())
+        if first_wire is None:
+            first_wire = wire
+
+    # A replay of the first packet
+    drop(REASON_REPLAY, top + 1, first_wire)
+
+    # A forged ICV, which leaves the window alone, then the real packet
+    seq = top + PACKETS_PER_SA + 1
+    forged = bytearray(peer.encrypt(inner(0), seq))
+    forged[-1] ^= 0x01
+    drop(REASON_ICV, seq, peer.finish(bytes(forged)))
+    deliver(seq, inner())
+
+    # A dummy, committed and dropped
+    seq += 1
+    filler = inner(0) if not tunnel else random_bytes(rng, rng.randrange(64))
+    window.accept(seq)
+    drop(REASON_DUMMY, seq, peer.seal(filler, seq, PROTO_DUMMY))
+
+    # Pad bytes that do not count 1, 2, 3
+    seq += 1
+    packet = inner(0)
+    drop(REASON_PAD, seq, peer.seal(packet, seq, next_header(packet),
+                                    bad_pad=True))
+
+    # CE on a Not-ECT inner packet
+    if tunnel:
+        drop(REASON_ECN, seq, peer.encrypt(inner(0), seq, outer_ecn=3))
+
+    # A number just below the window, or 0 when the window starts at 1.
+    # With ESN the low half alone infers the next high half, so the AAD
+    # does not match and the ICV fails instead.
+    seq += 1
+    deliver(seq, inner())
+    below = window.top - WINDOW if window.top >= WINDOW else 0
+    wire = peer.encrypt(inner(), below)
+    reason = window.verdict(window.infer(below & 0xFFFFFFFF)) or REASON_ICV
+    drop(reason, below, wire)
+
+    # A forged high half in the AAD
+    if flags & FLAG_ESN:
+        seq = window.top + 1
+        packet = inner()
+        drop(REASON_ICV, seq, peer.seal(packet, seq, next_header(packet),
+                                        aad_high=(seq >> 32) ^ 1))
+    return ctx
+
+
+def bypass_cases(rng, out):
+    """Traffic that is not ESP passes unchanged."""
+    local = rng.randrange(256)
+    v4 = IP(src="192.0.2.1", dst="198.51.100.2")
+    v6 = IPv6(src="2001:db8::1", dst="2001:db8::2")
+    packets = [
+        v4 / UDP(sport=500, dport=UDP_PORT) / Raw(b"\0\0\0\0" +
+                                                 random_bytes(rng, 40)),
+        v4 / UDP(sport=UDP_PORT, dport=UDP_PORT) / Raw(b"\xff"),
+        v6 / UDP(sport=UDP_PORT, dport=UDP_PORT) / Raw(b"\x01\x02\x03"),
+        v6 / UDP(sport=1234, dport=UDP_PORT) / Raw(b"\0\0\0\0" +
+                                                  random_bytes(rng, 20)),
+        v4 / UDP(sport=UDP_PORT, dport=4501) / Raw(random_bytes(rng, 60)),
+        v4 / TCP(sport=1, dport=UDP_PORT) / Raw(random_bytes(rng, 30)),
+        v6 / ICMP() / Raw(random_bytes(rng, 10)),
+        v4 / ICMP(),
+    ]
+    for packet in packets:
+        wire = bytes(packet)
+        out.packet(local, 0, "bypass", 0, wire, wire)
 
 
 def generate(rng):
-    lines = list(HEADER_LINES)
-    checks = [0, 0]
-    ordinal = 0
+    out = Writer()
     for sa_index, extra, top in SA_PLAN:
-        local = rng.randrange(256)
-        flags = FLAG_VALID | FLAG_INGRESS | extra
-        ctx = Context(flags=flags, spi=rng.randrange(0x100, 1 << 32),
-                      salt=random_bytes(rng, 4), key=random_bytes(rng, 32),
-                      seq=top)
-        lines.append("sa %d %d %s" % (sa_index, local, ctx.pack().hex()))
-        print("  sa %d local %d flags 0x%03x top %d"
-              % (sa_index, local, flags, top))
-
-        # Send in-order packets above the window top
-        delivered = []
-        for number in range(PACKETS_PER_SA):
-            seq = top + 1 + number
-            if flags & FLAG_TUNNEL:
-                version = rng.choice([4, 6])
-            else:
-                version = 6 if flags & FLAG_OUTER_V6 else 4
-            packet = inner_packet(rng, version, rng.choice([0, 1, 2]))
-            wire, expected = encrypt(ctx, rng, packet, seq)
-            good = verify(ctx, wire, seq, packet)
-            checks[0 if good else 1] += 1
-            lines.append("pkt %d %d %d deliver %d %s %s"
-                         % (ordinal, local, sa_index, seq, wire.hex(),
-                            expected.hex()))
-            delivered.append((seq, wire))
-            ordinal += 1
-
-        # Add a replay of the first packet and a forged ICV
-        seq, wire = delivered[0]
-        lines.append("pkt %d %d %d drop:0x%02x %d %s -"
-                     % (ordinal, local, sa_index, REASON_REPLAY, seq,
-                        wire.hex()))
-        ordinal += 1
-        seq = top + PACKETS_PER_SA + 1
-        packet = inner_packet(rng, 6 if wire[0] >> 4 == 6 else 4, 0)
-        if flags & FLAG_TUNNEL:
-            packet = inner_packet(rng, rng.choice([4, 6]), 0)
-        forged = bytearray(encrypt(ctx, rng, packet, seq)[0])
-        forged[-1] ^= 0x01
-        if flags & FLAG_UDP:
-            forged = udp6_checksum(bytes(forged))
-        lines.append("pkt %d %d %d drop:0x%02x %d %s -"
-                     % (ordinal, local, sa_index, REASON_ICV, seq,
-                        bytes(forged).hex()))
-        ordinal += 1
-    return lines, checks
+        sa_cases(rng, out, sa_index, extra, top)
+    bypass_cases(rng, out)
+    return out.lines, out.checks
 
 
 def main():

@@ -1,0 +1,77 @@
+# Ingress top-level testbench
+
+INGRESS_F ?= rtl/ingress.f
+TB_ING_BUILD := $(BUILD)/env_ing
+TB_ING_OBJ := $(TB_ING_BUILD)/obj
+TB_ING_BIN := $(TB_ING_OBJ)/tb_ingress
+TB_ING_LOGS := $(TB_ING_BUILD)/logs
+TB_ING_DUT_F ?= $(INGRESS_F)
+
+# Bind the checkers of the modules that the ingress build contains
+TB_ING_RTL := $(filter %.v %.sv,$(shell cat $(TB_ING_DUT_F) 2>/dev/null))
+TB_ING_SVA ?= $(foreach m,$(basename $(notdir $(TB_ING_RTL))),$(wildcard dv/sva/$(m)_sva.sv))
+TB_ING_SRCS := $(TB_ING_SVA) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/tb_ingress.sv
+TB_ING_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh rtl/include/sk_regs.vh
+
+TB_ING_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --top-module tb_ingress \
+	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
+	-Irtl/include -I$(TB_DIR) --x-assign unique --x-initial unique \
+	-CFLAGS "-O1 -std=c++17" -LDFLAGS -lcrypto
+
+# Regression list as test.seed
+TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_checks.8 \
+	evict.9 lkp.10 dr01.11 reset.12 axi_err.14 perf.13
+
+# Runs of TB_ING_RUNS that fail on the present RTL, reported without failing test-top-ing
+TB_ING_KNOWN_FAIL ?=
+
+TB_ING_PLUSARGS ?=
+TB_ING_ARGS_random := +PACKETS=1200
+
+.PHONY: tb-ing-build tb-ing-run test-top-ing tb-ing-always
+
+tb-ing-build: $(TB_ING_BIN)
+
+$(TB_ING_BIN): $(TB_ING_SRCS) $(TB_ING_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) $(TB_ING_RTL)
+	@test -f $(TB_ING_DUT_F) || { echo "tb-ing-build: $(TB_ING_DUT_F) does not exist"; exit 1; }
+	@echo "tb-ing-build: verilator on tb_ingress"
+	mkdir -p $(TB_ING_OBJ)
+	$(VERILATOR) $(TB_ING_VFLAGS) --Mdir $(TB_ING_OBJ) -o tb_ingress -f $(TB_ING_DUT_F) \
+		$(TB_ING_SRCS) $(abspath $(MODEL_SRCS)) > $(TB_ING_BUILD)/build.log 2>&1 || \
+		{ tail -40 $(TB_ING_BUILD)/build.log; exit 1; }
+	@echo "tb-ing-build: done"
+
+# Single run: make tb-ing-run TEST=<name> SEED=<n> [TB_ING_PLUSARGS=...]
+tb-ing-run: $(TB_ING_BIN)
+	@mkdir -p $(TB_ING_LOGS)
+	@echo "tb-ing-run: $(TEST) seed $(SEED)"
+	$(TB_ING_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(TB_ING_ARGS_$(TEST)) \
+		$(TB_ING_PLUSARGS) 2>&1 | tee $(TB_ING_LOGS)/$(TEST)_$(SEED).log
+	@grep -q "^$(TEST): [0-9]* passed, 0 failed$$" $(TB_ING_LOGS)/$(TEST)_$(SEED).log
+
+# One result file per run, so that make -j runs them side by side
+$(TB_ING_LOGS)/%.result: $(TB_ING_BIN) tb-ing-always
+	@mkdir -p $(TB_ING_LOGS)
+	@test=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(TB_ING_LOGS)/$${test}_$${seed}.log; \
+	echo "test-top-ing: $$test seed $$seed started"; \
+	$(TB_ING_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $(TB_ING_ARGS_$(basename $*)) \
+		$(TB_ING_PLUSARGS) > $$log 2>&1; \
+	if grep -q "^$$test: [0-9]* passed, 0 failed$$" $$log; then echo pass > $@; else echo fail > $@; fi; \
+	echo "test-top-ing: $$test seed $$seed $$(cat $@), $$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1)"
+
+test-top-ing: $(foreach run,$(TB_ING_RUNS),$(TB_ING_LOGS)/$(run).result)
+	@fail=0; known=0; for run in $(TB_ING_RUNS); do \
+		if grep -q pass $(TB_ING_LOGS)/$$run.result; then \
+			case " $(TB_ING_KNOWN_FAIL) " in *" $$run "*) \
+				echo "test-top-ing: $$run passes but is listed in TB_ING_KNOWN_FAIL";; esac; \
+		else \
+			case " $(TB_ING_KNOWN_FAIL) " in \
+				*" $$run "*) known=$$((known + 1)); echo "test-top-ing: $$run failed, listed in TB_ING_KNOWN_FAIL";; \
+				*) fail=$$((fail + 1));; \
+			esac; \
+		fi; \
+	done; \
+	echo "test-top-ing: $$(( $(words $(TB_ING_RUNS)) - fail - known )) passed, $$fail failed, $$known known failures"; \
+	test $$fail -eq 0
+
+TOP_TESTS += test-top-ing
