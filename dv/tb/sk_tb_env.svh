@@ -314,6 +314,8 @@ class sk_env;
                       ));
         sb.report_leftovers();
         sb.pending.delete();
+        sb.deferred.delete();
+        foreach (sb.windows[sa]) sb.windows[sa].q.delete();
         driver.q.delete();
         return;
       end

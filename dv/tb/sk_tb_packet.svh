@@ -6,9 +6,23 @@ class sk_packet;
   int ordinal;
   string kind;
   longint unsigned in_cycle;
+  longint unsigned accept_cycle;
+
+  // tkeep per beat, replacing the contiguous bytes of data when not empty
+  bit [31:0] keep[$];
 
   function int len();
     return data.size();
+  endfunction
+
+  function int beats();
+    return (data.size() + 31) / 32;
+  endfunction
+
+  // Bytes received as a record counts them: 32 per beat before the last
+  function int received();
+    if (keep.size() == 0) return data.size();
+    return 32 * (beats() - 1) + $countones(keep[beats()-1]);
   endfunction
 endclass
 
@@ -249,6 +263,52 @@ class sk_pkt_gen;
   function sk_packet oversize();
     sk_packet p = valid(sk_chance(50), sk_between(9217, 10240));
     p.kind = "oversize";
+    return p;
+  endfunction
+
+  // Break the tkeep rule on one beat of a packet that is otherwise valid
+  function void break_keep(sk_packet p, int kind);
+    int last;
+    int beat;
+    int count;
+    bit [31:0] mask;
+    last = p.beats() - 1;
+    p.keep.delete();
+    for (int b = 0; b <= last; b++) begin
+      count = (b < last) ? 32 : p.len() - 32 * last;
+      p.keep.push_back((count == 32) ? 32'hffff_ffff : ((32'd1 << count) - 1));
+    end
+    if (kind == 1 && last == 0) kind = 0;
+    case (kind)
+      0: begin
+        // Hole in the last beat, or its bytes not starting at byte 0
+        count = p.len() - 32 * last;
+        mask  = p.keep[last];
+        if (count >= 3 && sk_chance(70)) mask[sk_between(1, count-2)] = 1'b0;
+        else mask = mask << sk_between(1, count < 32 ? 32 - count : 1);
+        if (mask == 0) mask = 32'h0000_0002;
+        p.keep[last] = mask;
+        p.kind = "tkeep_gap";
+      end
+      1: begin
+        // A beat before the last not full, possibly empty
+        beat = sk_between(0, last - 1);
+        count = sk_between(0, 31);
+        p.keep[beat] = (32'd1 << count) - 1;
+        if (sk_chance(30)) p.keep[beat][sk_between(count, 31)] = 1'b1;
+        if (p.keep[beat] == 32'hffff_ffff) p.keep[beat] = 32'h7fff_ffff;
+        p.kind = "tkeep_short";
+      end
+      default: begin
+        p.keep[last] = 0;
+        p.kind = "tkeep_zero";
+      end
+    endcase
+  endfunction
+
+  function sk_packet tkeep_violation(int kind, int len);
+    sk_packet p = valid(sk_chance(50), len);
+    break_keep(p, kind);
     return p;
   endfunction
 

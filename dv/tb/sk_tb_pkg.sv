@@ -13,5 +13,6 @@ package sk_tb_pkg;
   `include "sk_tb_scoreboard.svh"
   `include "sk_tb_env.svh"
   `include "sk_tb_tests.svh"
+  `include "sk_tb_stress.svh"
 
 endpackage

@@ -20,6 +20,49 @@ class sk_order_list;
   int q[$];
 endclass
 
+// A packet of an SA under command, predicted once its output shows which
+// side of the command its lookup fell on
+class sk_deferred;
+  sk_packet pkt;
+  bit seen;
+  bit as_packet;
+  byte unsigned bytes[$];
+  bit [31:0] user;
+  bit [63:0] word;
+  longint unsigned first;
+  longint unsigned last;
+  longint unsigned order;
+endclass
+
+// One install or uninstall on an SA under command, with the cycles at which
+// its write was posted and its completion event was read
+class sk_window_cmd;
+  bit install;
+  longint unsigned issued;
+  longint unsigned done;
+endclass
+
+// Install state of one SA across a series of commands
+class sk_cmd_window;
+  int sa;
+  sk_deferred q[$];
+  sk_window_cmd cmds[$];
+  int applied;
+  bit model_installed = 1;
+  longint unsigned last_pkt_order;
+  longint unsigned last_rec_order;
+  int processed;
+  int dropped;
+
+  function sk_window_cmd add(bit install, longint unsigned issued);
+    sk_window_cmd c = new();
+    c.install = install;
+    c.issued  = issued;
+    cmds.push_back(c);
+    return c;
+  endfunction
+endclass
+
 class sk_scoreboard;
   sk_sa_ctx ctx[int];
   sk_expect pending[int];
@@ -46,8 +89,12 @@ class sk_scoreboard;
   byte unsigned pkt_out[10240];
   longint unsigned evt[4];
 
+  sk_cmd_window windows[int];
+  sk_deferred deferred[int];
+  longint unsigned observations;
+
   function int outstanding();
-    return pending.size();
+    return pending.size() + deferred.size();
   endfunction
 
   // A new key starts a fresh sequence space for the SA
@@ -63,6 +110,20 @@ class sk_scoreboard;
   endfunction
 
   function void predict(sk_packet p);
+    sk_deferred d;
+    if (deferred.exists(p.ordinal))
+      sk_log::error($sformatf("scoreboard: ordinal %0d reused while still outstanding", p.ordinal));
+    if (windows.exists(p.sa) && p.keep.size() == 0) begin
+      d = new();
+      d.pkt = p;
+      windows[p.sa].q.push_back(d);
+      deferred[p.ordinal] = d;
+      return;
+    end
+    predict_now(p);
+  endfunction
+
+  function void predict_now(sk_packet p);
     sk_expect e = new();
     int status;
     int out_len;
@@ -70,9 +131,19 @@ class sk_scoreboard;
     int len;
     bit [63:0] rec;
     longint unsigned seq;
-    len = p.len();
-    for (int i = 0; i < len && i < 10240; i++) pkt_in[i] = p.data[i];
-    status = skm_egress(p.sa, p.ordinal, pkt_in, len, pkt_out, out_len, rec, seq, nevt, evt);
+    len  = p.len();
+    nevt = 0;
+
+    // A tkeep violation is malformed whatever the bytes say
+    if (p.keep.size() > 0) begin
+      status = 0;
+      out_len = 0;
+      seq = 0;
+      rec = skm_record(1, 8'h01, p.sa, p.ordinal, p.received());
+    end else begin
+      for (int i = 0; i < len && i < 10240; i++) pkt_in[i] = p.data[i];
+      status = skm_egress(p.sa, p.ordinal, pkt_in, len, pkt_out, out_len, rec, seq, nevt, evt);
+    end
     e.ordinal = p.ordinal;
     e.sa = p.sa;
     e.status = status;
@@ -152,6 +223,10 @@ class sk_scoreboard;
     sa = int'(user[27:16]);
     status = int'(user[29:28]);
     if (user[31:30] != 0) sk_log::error($sformatf("sink: tuser 0x%08h has bits 31:30 set", user));
+    if (deferred.exists(ordinal)) begin
+      observe(deferred[ordinal], 1, bytes, user, 0, first, last);
+      return;
+    end
     if (!pending.exists(ordinal)) begin
       sk_log::error(
           $sformatf(
@@ -360,6 +435,11 @@ class sk_scoreboard;
     int ordinal;
     ordinal = int'(word[39:24]);
     if (word[9:0] != 0) sk_log::error($sformatf("record 0x%016h has bits 9:0 set", word));
+    if (deferred.exists(ordinal)) begin
+      sk_bytes_t none;
+      observe(deferred[ordinal], 0, none, 0, word, cycle, cycle);
+      return;
+    end
     if (!pending.exists(ordinal)) begin
       sk_log::error($sformatf("record 0x%016h for ordinal %0d was not expected", word, ordinal));
       return;
@@ -378,6 +458,140 @@ class sk_scoreboard;
     if (e.rec[59:52] >= 8'h06)
       check_order(rec_order.exists(e.sa) ? rec_order[e.sa] : null, e.sa, ordinal, "record");
     complete(e);
+  endfunction
+
+  // Put an SA under command, so its packets wait for their outputs
+  function sk_cmd_window open_window(int sa);
+    sk_cmd_window w = new();
+    w.sa = sa;
+    windows[sa] = w;
+    return w;
+  endfunction
+
+  // Stop deferring once every packet of the SA has been resolved
+  function void close_window(int sa);
+    if (!windows.exists(sa)) return;
+    if (windows[sa].q.size() > 0)
+      sk_log::error($sformatf(
+                    "window: SA %0d closed with %0d packets unresolved", sa, windows[sa].q.size()));
+    apply_commands(windows[sa], windows[sa].cmds.size() - 1);
+    windows.delete(sa);
+  endfunction
+
+  function void observe(sk_deferred d, bit as_packet, ref sk_bytes_t bytes, input bit [31:0] user,
+                        input bit [63:0] word, input longint unsigned first,
+                        input longint unsigned last);
+    if (d.seen) begin
+      sk_log::error($sformatf("ordinal %0d SA %0d: second output", d.pkt.ordinal, d.pkt.sa));
+      return;
+    end
+    d.seen = 1;
+    d.as_packet = as_packet;
+    d.bytes = bytes;
+    d.user = user;
+    d.word = word;
+    d.first = first;
+    d.last = last;
+    observations++;
+    d.order = observations;
+    resolve(windows[d.pkt.sa]);
+  endfunction
+
+  // Apply the window's commands to the model up to index upto. An install
+  // always drops the model's cached copy, as the block drops its line.
+  function void apply_commands(sk_cmd_window w, int upto);
+    while (w.applied <= upto) begin
+      if (w.cmds[w.applied].install) skm_install(w.sa);
+      else if (w.model_installed) skm_uninstall(w.sa);
+      w.model_installed = w.cmds[w.applied].install;
+      w.applied++;
+    end
+  endfunction
+
+  // Sequence number in the IV of an output packet, or 0 when it is too short
+  function longint unsigned esp_number(sk_deferred d);
+    int off;
+    longint unsigned iv;
+    off = (d.bytes.size() > 0 && d.bytes[0][7:4] == 6) ? 40 : 20;
+    if (ctx.exists(d.pkt.sa) && ctx[d.pkt.sa].udp()) off += 8;
+    if (d.bytes.size() < off + 16) return 0;
+    iv = 0;
+    for (int i = 0; i < 8; i++) iv = (iv << 8) | d.bytes[off+8+i];
+    return iv;
+  endfunction
+
+  // Predict the oldest packets of the window whose outputs are in, then check
+  // them. A command known to be done when a packet was accepted applies to it.
+  // Otherwise the output tells on which side of the next command the lookup
+  // fell, and that command must have been written before the output was seen.
+  function void resolve(sk_cmd_window w);
+    sk_deferred d;
+    int next;
+    bit installed;
+    bit telling;
+    bit restarted;
+    longint unsigned number;
+    string outcome;
+    while (w.q.size() > 0 && w.q[0].seen) begin
+      d = w.q.pop_front();
+      deferred.delete(d.pkt.ordinal);
+
+      // Apply the commands that were done when the packet was accepted
+      next = w.applied;
+      while (next < w.cmds.size() && w.cmds[next].done != 0 &&
+             w.cmds[next].done < d.pkt.accept_cycle) begin
+        next++;
+      end
+      apply_commands(w, next - 1);
+
+      // Apply the commands that a processed packet or a drop with 0x08 shows
+      installed = d.as_packet;
+      telling   = d.as_packet ? (d.user[29:28] == 2'd1) : (d.word[59:52] == 8'h08);
+      if (telling && installed != w.model_installed) begin
+        while (next < w.cmds.size() && w.cmds[next].install != installed) next++;
+        if (next == w.cmds.size() || w.cmds[next].issued > d.last) begin
+          outcome = installed ? "processed" : "dropped as not installed";
+          sk_log::error($sformatf(
+                        "window: SA %0d ordinal %0d %s with no command to explain it",
+                        w.sa,
+                        d.pkt.ordinal,
+                        outcome
+                        ));
+        end else begin
+          apply_commands(w, next);
+        end
+      end
+
+      // An install of an installed SA shows only as a number that restarts from host memory
+      restarted = 0;
+      if (telling && installed && w.model_installed && w.applied < w.cmds.size()) begin
+        number = esp_number(d);
+        restarted = w.cmds[w.applied].install && w.cmds[w.applied].issued <= d.last &&
+            number != skm_seq_next(w.sa);
+      end
+      if (restarted) apply_commands(w, w.applied);
+
+      // Packets and records of the SA leave in input order
+      if (d.as_packet) begin
+        if (d.order < w.last_pkt_order)
+          sk_log::error(
+              $sformatf(
+              "order: SA %0d packet of ordinal %0d left after a later one", w.sa, d.pkt.ordinal));
+        w.last_pkt_order = d.order;
+        w.processed++;
+      end else begin
+        if (d.order < w.last_rec_order)
+          sk_log::error(
+              $sformatf(
+              "order: SA %0d record of ordinal %0d left after a later one", w.sa, d.pkt.ordinal));
+        w.last_rec_order = d.order;
+        w.dropped++;
+      end
+
+      predict_now(d.pkt);
+      if (d.as_packet) check_packet(d.bytes, d.user, d.first, d.last);
+      else check_record(d.word, d.last);
+    end
   endfunction
 
   function void dump(sk_expect e, ref sk_bytes_t b);
@@ -416,6 +630,8 @@ class sk_scoreboard;
     if (pending.size() > 0)
       sk_log::info($sformatf("scoreboard: %0d packets lost in the reset", pending.size()));
     pending.delete();
+    deferred.delete();
+    foreach (windows[sa]) windows[sa].q.delete();
     pkt_order.delete();
     rec_order.delete();
     last_seq.delete();
@@ -427,6 +643,16 @@ class sk_scoreboard;
   function void report_leftovers();
     int shown;
     shown = 0;
+    foreach (deferred[ordinal]) begin
+      if (shown < 10)
+        sk_log::error($sformatf(
+                      "leftover: ordinal %0d SA %0d under command never got an output",
+                      ordinal,
+                      deferred[ordinal].pkt.sa
+                      ));
+      else sk_log::errors++;
+      shown++;
+    end
     foreach (pending[ordinal]) begin
       if (shown < 10)
         sk_log::error($sformatf(

@@ -16,6 +16,10 @@ class sk_pkt_driver;
   longint unsigned last_accept;
   bit hold;
 
+  // Input stalls, as cycles with tvalid high and tready low
+  longint unsigned stall_cycles;
+  int stall_run;
+
   function new(virtual sk_pkt_in_if vif, virtual sk_ctl_if ctl);
     this.vif = vif;
     this.ctl = ctl;
@@ -34,6 +38,7 @@ class sk_pkt_driver;
     vif.tdata = '0;
     for (int k = 0; k < count; k++) vif.tdata[8*k+:8] = cur.data[base+k];
     vif.tkeep = (count == 32) ? 32'hffff_ffff : ((32'd1 << count) - 1);
+    if (beat < cur.keep.size()) vif.tkeep = cur.keep[beat];
     vif.tlast = (base + count == cur.len());
     vif.tuser = 12'(cur.sa);
     vif.tvalid = 1;
@@ -61,6 +66,12 @@ class sk_pkt_driver;
       showing = 0;
       return;
     end
+    if (vif.tvalid && !vif.tready) begin
+      stall_cycles++;
+      stall_run++;
+    end else begin
+      stall_run = 0;
+    end
     if (!(vif.tvalid && vif.tready)) return;
     showing = 0;
     if (cur == null) begin
@@ -72,6 +83,7 @@ class sk_pkt_driver;
     if (accepted == 0 && beat == 0) first_accept = now;
     beat++;
     if (vif.tlast) begin
+      cur.accept_cycle = now;
       cur.ordinal = int'(accepted & 16'hffff);
       accepted++;
       sb.predict(cur);

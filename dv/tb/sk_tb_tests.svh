@@ -8,7 +8,15 @@ class sk_tests;
   endfunction
 
   task run(string name);
+    bit found;
     sk_log::info($sformatf("test %s starting", name));
+    run_test(name, found);
+    if (!found) sk_log::error($sformatf("no test named %s", name));
+    env.finish(name);
+  endtask
+
+  virtual task run_test(string name, output bit found);
+    found = 1;
     case (name)
       "smoke": smoke();
       "modes": modes();
@@ -24,9 +32,8 @@ class sk_tests;
       "perf": perf();
       "perf_miss": perf_miss();
       "regs": regs();
-      default: sk_log::error($sformatf("no test named %s", name));
+      default: found = 0;
     endcase
-    env.finish(name);
   endtask
 
   function void stress(int ready_pct, int gap_pct);
@@ -693,7 +700,7 @@ class sk_tests;
   task regs();
     bit [31:0] data;
     int accepted;
-    bit [3:0] bad_ops[$] = '{4'd0, 4'd3, 4'd4, 4'd5, 4'd6, 4'd7, 4'd15};
+    bit [3:0] bad_ops[$] = '{4'd0, 4'd5, 4'd6, 4'd7, 4'd8, 4'd9, 4'd15};
     sk_sa_ctx list[$];
     env.start();
 
@@ -727,7 +734,7 @@ class sk_tests;
 
     // irq follows IRQ_STATUS and IRQ_MASK
     env.reg_write(16'h0024, 32'h1);
-    env.post_command(SK_CMD_INVALIDATE, 7, 8'h01);
+    env.post_command(4'd7, 7, 8'h01);
     env.wait_cycles(100);
     env.reg_expect(16'h0020, 32'h1, "IRQ_STATUS with one event");
     env.reg_expect(16'h004C, 32'h1, "EVT_COUNT with one event");
@@ -743,7 +750,7 @@ class sk_tests;
     while (accepted < 70) begin
       env.reg_read(16'h0038, data);
       if (data == 0) continue;
-      env.post_command(SK_CMD_INVALIDATE, accepted, 8'h01);
+      env.post_command(4'd7, accepted, 8'h01);
       accepted++;
     end
     env.wait_cycles(300);
@@ -773,13 +780,13 @@ class sk_tests;
     for (int i = 0; i < 10; i++) begin
       env.reg_read(16'h0038, data);
       if (data == 0) break;
-      env.post_command(SK_CMD_INVALIDATE, 200 + i, 8'h01);
+      env.post_command(4'd7, 200 + i, 8'h01);
       accepted++;
     end
     env.reg_expect(16'h0038, 32'h0, "CMD_SPACE when full");
     env.reg_read(16'h0008, data);
     if (!data[1]) sk_log::error("STATUS.CMD_FULL clear with a full command queue");
-    env.post_command(SK_CMD_INVALIDATE, 300, 8'h01, SK_AXI_RESP_SLVERR);
+    env.post_command(4'd7, 300, 8'h01, SK_AXI_RESP_SLVERR);
     sk_log::info($sformatf("regs: %0d commands queued behind the uninstall", accepted));
     if (accepted < 7) sk_log::error($sformatf("regs: command queue took only %0d", accepted));
     env.wait_events(accepted + 1, 8000);

@@ -21,7 +21,11 @@ TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --top-module tb_egress \
 
 # Regression list as test:seed
 TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 dr07:8 \
-	dr11:9 dr11:29 first_access:10 first_access:31 axi_err:11 regs:14 perf:12 perf_miss:13
+	dr11:9 dr11:29 first_access:10 first_access:31 axi_err:11 regs:14 perf:12 perf_miss:13 \
+	limits:15 seq_top:16 ordinal_wrap:18 backpressure:19 cmd_traffic:20 fault_burst:21
+
+# Runs of TB_RUNS that fail on the present RTL, reported without failing test-top
+TB_KNOWN_FAIL ?=
 
 # Single run: make tb-run TEST=<name> SEED=<n> [TB_PLUSARGS=...]
 TEST ?= smoke
@@ -58,10 +62,19 @@ tb-run: $(TB_BIN)
 	fi
 
 test-top: $(TB_BIN)
-	@fail=0; for run in $(TB_RUNS); do \
-		$(MAKE) --no-print-directory tb-run TEST=$${run%%:*} SEED=$${run##*:} || fail=$$((fail + 1)); \
+	@fail=0; known=0; for run in $(TB_RUNS); do \
+		if $(MAKE) --no-print-directory tb-run TEST=$${run%%:*} SEED=$${run##*:}; then \
+			case " $(TB_KNOWN_FAIL) " in *" $$run "*) echo "test-top: $$run passes but is listed in TB_KNOWN_FAIL";; esac; \
+		else \
+			case " $(TB_KNOWN_FAIL) " in \
+				*" $$run "*) known=$$((known + 1)); echo "test-top: $$run failed, listed in TB_KNOWN_FAIL";; \
+				*) fail=$$((fail + 1));; \
+			esac; \
+		fi; \
 	done; \
-	echo "test-top: $$(( $(words $(TB_RUNS)) - fail )) passed, $$fail failed"; \
+	echo "test-top: $$(( $(words $(TB_RUNS)) - fail - known )) passed, $$fail failed, $$known known failures"; \
 	test $$fail -eq 0
 
 TOP_TESTS += test-top
+
+include $(TB_DIR)/tb_ing.mk

@@ -83,7 +83,7 @@ module tb_egress;
   );
 
   sk_env env;
-  sk_tests tests;
+  sk_stress_tests tests;
   string test_name;
   int seed;
   longint unsigned timeout;
