@@ -2,7 +2,7 @@ Microarchitecture
 =================
 
 Skive-IPsec is built twice from one set of units. This document fixes the
-connections between the units of the egress build. The ports, registers and
+connections between the units of both builds. The ports, registers and
 host-memory formats seen by users are specified in the interface
 specification (``doc/interface.rst``). Every name below is a port of the unit
 that drives it, and the top level connects ports of the same name.
@@ -38,13 +38,17 @@ Common library (``rtl/common``)
      - Ports and behaviour
    * - ``sk_ram_sp``
      - Parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``. Ports ``clk``, ``en``,
-       ``we``, ``addr``, ``wdata``, ``rdata``. One-port RAM, read data one
-       cycle after ``en`` with ``we`` low. The simulation array is ``mem``.
+       ``we``, ``addr``, ``wdata``, ``rdata``. One-port RAM. Read data is
+       valid only in the cycle after ``en`` with ``we`` low and is undefined
+       in every other cycle, including the one after a write. The simulation
+       array is ``mem``.
    * - ``sk_ram_1r1w``
      - Parameters ``DEPTH``, ``WIDTH``, ``ADDR_W``. Ports ``clk``, ``wr_en``,
        ``wr_addr``, ``wr_data``, ``rd_en``, ``rd_addr``, ``rd_data``. Read
-       data one cycle after ``rd_en``. A read of the address written in the
-       same cycle returns the old word. The simulation array is ``mem``.
+       data is valid only in the cycle after ``rd_en`` and is undefined in
+       every other cycle. A read of the address written in the same cycle
+       returns an undefined word, because the register-file macro promises
+       neither the old nor the new one. The simulation array is ``mem``.
    * - ``sk_fifo``
      - Parameters ``WIDTH``, ``DEPTH`` (power of two), ``CNT_W``. Ports
        ``clk``, ``rst_n``, ``in_valid``, ``in_ready``, ``in_data``,
@@ -55,7 +59,8 @@ Common library (``rtl/common``)
        ``rst_n``, ``wr_valid``, ``wr_ready``, ``wr_addr``, ``wr_data``,
        ``rd_valid``, ``rd_addr``, ``rd_data``. One write and one read per
        cycle from ``BANKS`` one-port banks interleaved by the low address
-       bits. Reads are always taken and return data two cycles later. Writes
+       bits. Reads are always taken, and their data is valid only in the
+       second cycle after the request. Writes
        wait in a four-entry queue while a read holds their bank, and
        ``wr_ready`` is low only when the queue is full. A read sees every
        write accepted in an earlier cycle, including one still queued, and
@@ -79,6 +84,15 @@ Common library (``rtl/common``)
 RAMs larger than 4,096 bits are always instantiated through ``sk_ram_sp``
 or ``sk_ram_1r1w``. The testbench injects ECC errors by flipping bits of
 ``mem`` in these models.
+
+A unit that needs read data for longer than its valid cycle must register
+it in that cycle. The simulation models drive X wherever read data is
+undefined. Under Verilator, which has no X, and in any simulator run with
+``+sk_ram_random``, they drive a new random word every cycle instead, so
+that a unit that samples read data late also fails in two-state
+simulation. The random words come from a seed of the model's own
+(``+sk_ram_seed=<n>``, default 1) and leave the testbench's random sequence
+unchanged. The macro branch (``SK_SYNTH_MACROS``) is not affected.
 
 Packet store (``sk_buf``)
 -------------------------
@@ -319,11 +333,18 @@ one record per drop or exception through ``frm_rec_valid``, ``evt_rec_ready``,
 SA cache (``sk_sac``) and sequence state (``sk_seq``)
 -----------------------------------------------------
 
-``sk_sac`` is split into ``sk_sac_ctl`` (tags, lookup, park lists, replay
-queue, dispatch, context RAMs with SECDED, installed map, commands) and
-``sk_sac_mem`` (AXI4 master, fill slots with receive buffers, fill engine,
-write-back slots). ``sk_seq`` sits beside ``sk_sac_ctl`` and owns the
-sequence state RAM.
+``sk_sac`` holds ``sk_sac_ctl`` and ``sk_sac_mem``. ``sk_sac_ctl`` keeps
+the line table (valid, tag, state, dispatched and parked counts, fault and
+lease-write flags) and connects ``sk_sac_lookup`` (lookup stage, victim
+choice through ``sk_sac_plru``, snapshot count), ``sk_sac_park`` (descriptor
+RAM, park lists, replay queue), ``sk_sac_dispatch`` (context RAMs with
+SECDED, dispatch pipeline, job queue) and ``sk_sac_cmd`` (installed and
+fault maps, commands, SA-fault events). ``sk_sac_mem`` holds the AXI4
+master, fill slots with receive buffers, the fill engine and write-back
+slots. ``sk_seq`` (egress) or ``sk_seq_ing`` (ingress) sits beside
+``sk_sac_ctl`` and owns the sequence state RAM. A command pins only its own
+line. ``sac_evt_lost`` counts SA-fault events that found the command
+block's 8-entry queue full, and ``sk_evt`` adds it to ``EVT_LOST``.
 
 ``sk_sac_ctl`` to ``sk_sac_mem``:
 
@@ -385,4 +406,203 @@ Registers to units
 ------------------
 
 ``evt_enable``, ``evt_ctx_base[63:0]``, ``evt_udp_port[15:0]`` and
-``evt_ready`` (the counter sweep is done).
+``evt_ready`` (the counter sweep is done). ``sk_evt`` presents one command
+at a time on ``evt_cmd_*``, with ``evt_cmd_lai[7:0]`` from ``CMD_WORD``
+bits 19:12, and takes the next only after the done pulse. It taps the
+handshakes of ``s_axis_pkt`` and ``m_axis_pkt`` for its traffic counters
+and the record stream for its reason and per-SA counters.
+``sac_ecc_uncorr[1:0]`` is its uncorrectable-error input, tied to zero at
+both tops until ``sk_sac`` drives it.
+
+Ingress build
+-------------
+
+The ingress build, ``sk_ingress_top``, uses ``sk_buf``, ``sk_sac``,
+``sk_gcm`` and ``sk_evt`` with ``DIRECTION = 1`` and adds the SA table
+``sk_lkp`` between the parser and ``sk_sac``. The ingress front editor
+(``sk_frm_front_ing``), back editor (``sk_frm_back_ing``) and sequence unit
+(``sk_seq_ing``) are modules of their own. Egress units ignore the ingress
+fields below and tie their ingress outputs to zero.
+
+.. code-block:: text
+
+   s_axis_pkt -> sk_buf -tap-> sk_frm_parse -> sk_lkp -> sk_sac (+ sk_seq_ing) <-> m_axi
+                    |                                      |  jobs
+                    v                                      v
+              sk_frm_front_ing --text, ICV--> sk_gcm --plain, verdict--> sk_frm_back_ing -> m_axis_pkt
+                                                                        |   ^
+                                                   commit requests ----+   | verdicts
+                                                   (to sk_seq_ing in sk_sac)
+
+Ingress descriptor
+~~~~~~~~~~~~~~~~~~
+
+The parser's descriptor carries these fields in addition to the egress ones.
+In ingress ``dsc_v6``, ``dsc_hlen``, ``dsc_proto`` and ``dsc_tos`` describe
+the outer IP header, ``dsc_sa`` is 0 from the parser and is filled in by
+``sk_lkp``, and ``dsc_kind`` is process (ESP), bypass, exception or drop.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``dsc_spi``
+     - 32
+     - SPI, big-endian integer (parser to ``sk_lkp`` only)
+   * - ``dsc_lai``
+     - 8
+     - local-address index, ``tuser[7:0]`` (parser to ``sk_lkp`` only)
+   * - ``dsc_seq_lo``
+     - 32
+     - sequence number field of the ESP header
+   * - ``dsc_iv``
+     - 64
+     - IV bytes, first wire byte in ``[63:56]``
+   * - ``dsc_udp``
+     - 1
+     - the ESP header follows a UDP header
+   * - ``dsc_text_len``
+     - 14
+     - ciphertext length (input length less headers, IV and ICV)
+
+The parser's output channel is ``frm_dsc_*``. ``sk_lkp`` takes it with
+``lkp_dsc_ready`` and drives ``lkp_dsc_*`` with the same fields (without
+SPI and LAI) toward the ``frm_dsc_*`` ports of ``sk_sac``, which answers
+with ``sac_dsc_ready``. Only process descriptors are looked up. A miss turns
+the descriptor into a drop with reason 0x06. ``sk_lkp`` keeps descriptor
+order and accepts one descriptor every two cycles.
+
+SA table (``sk_lkp``)
+~~~~~~~~~~~~~~~~~~~~~
+
+The table is 1,024 sets by 4 ways of (SPI, LAI, SA index), 52 bits a way, in
+one-port RAM behind ``sk_ram_sp``. The 4,096 valid bits are flops cleared by
+reset. Commands ``SK_CMD_LKP_INSERT`` and ``SK_CMD_LKP_DELETE`` arrive on
+``evt_cmd_valid``, ``lkp_cmd_ready``, ``evt_cmd_op``, ``evt_cmd_sa``,
+``evt_cmd_tag``, ``evt_cmd_arg`` (SPI) and ``evt_cmd_lai``, and complete with
+the pulse ``lkp_cmd_done``, ``lkp_cmd_done_tag``, ``lkp_cmd_done_status``,
+``lkp_cmd_done_op``, ``lkp_cmd_done_sa``. A command's RAM reads and writes
+use cycles that lookups leave free. The top routes ops 5 and 6 to
+``sk_lkp`` and the others to ``sk_sac``. ``sk_evt`` presents the next
+command only after the done pulse of the previous one, so the two never
+overlap.
+
+Ingress job
+~~~~~~~~~~~
+
+The dispatch job keeps its egress fields with these meanings in ingress:
+``job_seq`` is the inferred 64-bit number, ``job_text_len`` the ciphertext
+length, ``job_v6``, ``job_hlen`` and ``job_tos`` the outer header's,
+``job_udp`` the descriptor's ``dsc_udp``. ``job_pad_len``, ``job_next_hdr``,
+``job_dscp_set`` and ``job_tpl`` are unused. It adds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Receivers
+     - Meaning
+   * - ``job_iv``
+     - 64
+     - gcm
+     - IV from the packet, the last 8 nonce bytes (egress: ``job_seq``)
+   * - ``job_line``
+     - 8
+     - back
+     - cache line, named in the commit request
+   * - ``job_nat_adj``
+     - 16
+     - back
+     - RFC 3948 checksum adjustment from context offset 0x00C
+
+Ingress front editor (``sk_frm_front_ing``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+It has the ports of ``sk_frm_front`` and the ICV channel ``frm_icv_valid``,
+``gcm_icv_ready``, ``frm_icv[127:0]`` (NIST order). For a process job it
+reads the packet, sends the outer IP header as clear beats in transport mode
+(one beat of 20 bytes for IPv4, two beats of 32 and 8 bytes for IPv6, as in
+egress), then the ciphertext aligned to byte 0 (``text_len`` bytes), and
+sends the 16-byte ICV on the ICV channel. Tunnel mode sends no clear beat.
+Bypass and exception items are the packet unchanged, and drops one zero
+beat, as in egress.
+
+GCM datapath in ingress
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With ``DIRECTION = 1`` the nonce is ``job_salt`` and ``job_iv``, GHASH runs
+over the received ciphertext, and the data path emits plaintext. The tag
+channel carries ``gcm_tag_ok`` (computed tag equals the ICV) with
+``gcm_tag_valid`` and ``frm_tag_ready``, one per process packet, after its
+last data beat. Computed tags and received ICVs wait in queues of 16, since
+an ICV can arrive after its packet's last text beat. The compare takes one
+of each when both are there, XORs the 128 bits, reduces them in a tree of
+fixed depth and registers the result, so its latency never depends on the
+data.
+
+Ingress back editor (``sk_frm_back_ing``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+It writes each item into its hold buffer, checks the trailer while the text
+streams in (the position of the pad-length byte is known from
+``job_text_len``), and at the packet's end issues exactly one request per
+process packet on the commit channel: a commit when the ICV and the trailer
+checks passed, and a release otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals
+   * - commit request
+     - ``frm_cm_valid``, ``seq_cm_ready``, ``frm_cm_commit`` (1 commit, 0
+       release only), ``frm_cm_line[7:0]``, ``frm_cm_sa[11:0]``,
+       ``frm_cm_seq[63:0]``, ``frm_cm_len[13:0]``
+   * - verdict (pulse)
+     - ``seq_cv_valid``, ``seq_cv_ok`` (0: replay found at commit), one per
+       request in request order
+
+The back editor releases a packet from the hold buffer, rebuilt as the
+interface specification says, when its verdict is ok and discards it with
+one record otherwise. Items are released in order. Records go out through
+``frm_rec_*`` as in egress.
+
+Ingress sequence unit (``sk_seq_ing``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sk_seq_ing`` has the ports of ``sk_seq`` plus ``ctl_sq_seq_lo[31:0]``
+(with a packet operation), ``ctl_sq_win[1023:0]`` (with a fill),
+``seq_wr_win[1023:0]`` (with a state write), the commit request and verdict
+channels above, and the release pulse ``seq_rel_valid``,
+``seq_rel_line[7:0]``. It owns the state RAM (256 by 4 ECC words) and the
+window RAM (256 by 16 ECC words, 1R1W). A packet operation infers the
+number, pre-checks the window and the hard limits and returns the verdict
+and ``seq_res_seq`` as in egress. A commit rechecks, sets the bit, moves the
+window, counts bytes and packets and raises the soft-lifetime event. Commits
+and pre-checks of the same line are forwarded from the stages that have not
+yet written the RAMs. ``seq_rel_valid`` names the line of a request once
+the request's state write has reached the RAMs, six cycles after the
+request for commits and releases alike, and ``sk_sac`` then lowers the
+line's packet count. The window size is the parameter ``WIN_SIZE`` (1,024
+in the product, 16 in proofs).
+
+Packet operations use the RAM read ports on even cycles and commit-path
+requests (commits, releases, scrubs) on odd ones. Every RAM write lands in
+acceptance order, and a request sees every request accepted before it,
+through forwarding from the stages not yet written. The window RAM holds a
+circular bitmap indexed by the number modulo ``WIN_SIZE``, rotated to and
+from the host's shift form only at fill and write-back, so a commit clears
+a range with a thermometer mask instead of shifting 1,024 bits. A third
+RAM (256 by 2 ECC words) holds the soft limits, written by the first packet
+operation after a fill and read by commits. A fetched context with
+CHECKED_OUT set, or an uncorrectable error, poisons the line: every later
+packet operation returns ``seq_res_fault``, which dispatch turns into a
+0x09 drop and an SA fault, and a snapshot returns ``seq_snap_fail``
+without a write.
+
+In ingress a state write at fill sets CHECKED_OUT (the egress lease write
+path, kind lease), and a snapshot reads the state and the window together
+for a 6-beat write-back.

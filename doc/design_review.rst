@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
-``make model`` added M-1 and M-2. Each row gives the failing case, its
-severity, the fix and the test or run that covers it. A row whose test does
-not exist yet says so.
+``make model`` added M-1 and M-2. A code review of the egress build added
+R-1 to R-5. Each row gives the failing case, its severity, the fix and the
+test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +25,8 @@ not exist yet says so.
      - A packet counts on its line until its commit write has landed, and a
        write-back snapshot waits for commits in flight.
      - ``make model`` (``sa_pipeline``; the variant that releases at the
-       verdict reaches "accepted twice"). Ingress top-level test not written
-       yet.
+       verdict reaches "accepted twice"), ``dr01`` (ingress top level) and
+       the line-count assertions of the ``sk_seq_ing`` checker
    * - DR-02
      - Transport mode loses the stripped IP header, and tunnel mode loses the
        inner DSCP and ECN.
@@ -90,7 +90,9 @@ not exist yet says so.
        packet can match a random entry.
      - medium
      - Valid bits in flops cleared by reset. A counter sweep holds the input.
-     - Not written yet (ingress and per-SA counters not built).
+     - ``test-lkp`` (lookup and insert in the first cycles after reset) and
+       ``test-evt`` (per-SA counter read across the sweep and in the first
+       cycles after READY)
    * - DR-11
      - An unplanned reset loses an egress SA's cached number, and the next
        fetch reuses numbers.
@@ -121,7 +123,8 @@ not exist yet says so.
      - high
      - Ingress sets the checked-out flag before the first commit. A normal
        fetch that finds it set faults the SA until new keys are installed.
-     - Specified. Not written yet (ingress not built).
+     - ``test-seqing`` (a fetch that finds CHECKED_OUT set poisons the line)
+       and the ingress ``sa_checks`` test
    * - DR-15
      - A scrub write of a window word, sampled before a commit, lands after it
        and clears the committed bit.
@@ -134,14 +137,14 @@ not exist yet says so.
        other IVs fail every ICV.
      - high
      - Ingress builds the nonce from the IV carried in the packet.
-     - Specified. Generator ``gen_ingress.py`` uses IVs unrelated to the
-       number. Ingress test not written yet.
+     - ``gen_ingress.py`` uses IVs unrelated to the number, and the ingress
+       ``cases`` test runs its packets. ``test-fronting`` uses random IVs.
    * - DR-17
      - UDP-encapsulated transport packets that crossed a NAT are delivered with
        a wrong TCP checksum.
      - medium
      - A checksum adjustment in the ingress context, applied at release.
-     - Specified. Not written yet (ingress not built).
+     - ``test-backing`` (adjustment at every payload length from 0 to 25)
    * - DR-18
      - A reset abandons an AXI write burst that the interconnect still
        expects to finish.
@@ -167,3 +170,50 @@ not exist yet says so.
      - A line with a lease write in flight is never a victim.
      - ``make model`` (``sa_messages`` flags an unexpected lease response)
        and the victim assertion of the ``sk_sac_ctl`` checker
+   * - R-1
+     - The RAM simulation models hold read data until the next read, while
+       the macros leave it undefined after an idle cycle or a write. A unit
+       that samples read data late passes in simulation and fails on silicon.
+     - high
+     - The models drive random data on every cycle but the one after a read,
+       after a same-port write and on a read-write collision. No unit relied on
+       held read data, so no unit changed. The ``sk_bank_ram`` output
+       register now loads every cycle.
+     - ``test-common`` (``tb_ram_read`` fails on the old models) and every
+       unit and top-level test, which now run with the new models
+   * - R-2
+     - An install or uninstall drops ``sac_dsc_ready`` for every descriptor
+       while it waits, so one command stalls the whole datapath.
+     - high
+     - Only packets of the SA under command park on its line, without
+       counting toward the command's wait. Uninstall clears the installed
+       bit at once, so later packets drop with reason 0x08.
+     - ``cmd_traffic`` (32 commands during 1,500-byte traffic of 64 SAs; it
+       fails on the old code at 84.9 Gb/s during the bursts) and
+       ``test-sac``
+   * - R-3
+     - When the 8-entry SA-fault event queue of ``sk_sac`` is full, a new
+       fault event is neither queued nor counted in ``EVT_LOST``.
+     - medium
+     - Every event that cannot be queued is counted in ``EVT_LOST`` and sets
+       ``IRQ_STATUS.OVERFLOW``. The fault state of the SA is kept.
+     - ``test-sac`` (32 faults in one burst) and ``fault_burst`` at the top
+       level. ``fault_burst`` also passes on the old code, because the
+       queue drains faster than the memory returns errors, so only the unit
+       test shows the loss.
+   * - R-4
+     - ``tkeep`` violations, the 9,216-byte limit, sequence overflow at
+       2^32 - 1 and 2^64 - 1, ordinal wrap and output backpressure had no
+       top-level test.
+     - medium
+     - Tests added. No RTL fault was found by them.
+     - ``limits``, ``seq_top``, ``ordinal_wrap`` and ``backpressure``
+   * - R-5
+     - ``sk_sac_ctl`` was 956 lines mixing lookup, park and replay, and the
+       command path.
+     - low
+     - Split into ``sk_sac_lookup``, ``sk_sac_park`` and ``sk_sac_cmd``
+       beside the line table in ``sk_sac_ctl``. The pseudo-LRU update is
+       the module ``sk_sac_plru``.
+     - The existing ``test-sac`` and top-level tests, unchanged, before and
+       after the split

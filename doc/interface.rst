@@ -10,9 +10,8 @@ contexts live in host memory and are cached on chip. This document gives
 what you see at the ports, in host memory and in the registers. It is the
 reference for the transaction-level model and for every test.
 
-The ingress build and the AES-CBC with HMAC-SHA-256-128 path are specified
-here where their rules touch the egress build. Their full packet rules are
-not specified yet.
+The AES-CBC with HMAC-SHA-256-128 path is specified here only where its
+rules touch the GCM path. Its packet rules are not specified yet.
 
 Clock and reset
 ---------------
@@ -280,6 +279,10 @@ Records
      - cipher not supported by this release (CBC with HMAC SAs)
      - both
      - drop
+   * - 0x14
+     - outer ECN CE on an inner packet that is not ECN-capable
+     - ingress
+     - drop
 
 Checks apply in this order: oversize, malformed, fragment, IPv4 options,
 IPv6 extension header, then the SA checks (not installed or faulted, context
@@ -495,7 +498,7 @@ current counts and flags. CBC SAs are fetched and leased like GCM SAs before
 their packets are dropped with reason 0x13. The cache never
 sends a number above the LEASE held in host memory. When fewer than 32,768
 numbers remain below the lease, the block writes LEASE + 65,536 ahead of
-need. LEASE saturates at the largest number. A packet whose number would
+need. LEASE is a 64-bit number with or without ESN and saturates at 2^64 - 1. A packet whose number would
 pass the lease waits. An egress line is written
 back on every eviction, even when no packet used it, because host memory
 holds CHECKED_OUT set from the lease write onwards.
@@ -556,6 +559,23 @@ Where requests meet
    * - a packet and a command on its SA
      - the packet sees the installed state at its lookup; which of the two
        goes first when they arrive together is free
+   * - a packet and a command on another SA
+     - the packet is not held by the command
+   * - an install or invalidate and packets of its SA that is cached
+     - packets looked up before the command use the cached copy; packets
+       looked up after it park and use the context fetched after it
+   * - a flush and packets of its SA
+     - the flush writes the state after every packet dispatched before it;
+       later packets are not held
+   * - an uninstall and packets of its SA
+     - packets looked up before it are processed, later ones drop with
+       reason 0x08, all in input order
+   * - an install or invalidate and a fetch, replay or lease write of its SA
+     - the command waits for it to finish before it discards or writes back
+       the line
+   * - an install and a fault of its SA while the install waits
+     - the SA stays faulted and the packets parked on the line drop with
+       reason 0x09
    * - a fetch and a write of one SA
      - the read is issued only after the B response of every earlier write
        of that SA, including an eviction write-back decided in the same
@@ -574,27 +594,219 @@ Where requests meet
        starts at LEASE; if the line had been evicted before, it starts at
        SEQ. Either start is safe, and which one applies is free
 
-Ingress rules fixed ahead of the ingress build
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Ingress processing
+------------------
 
-- The GCM nonce is the salt followed by the 8-byte IV carried in the packet,
-  which need not equal the sequence number.
-- The ingress fetch sets CHECKED_OUT before the first commit, and eviction or
-  invalidate clears it. A fetch that is not an in-place refetch and finds it
-  set faults the SA, which then stays refused until the host installs new
-  keys.
-- An ECC scrub of the window is a read-modify-write ordered with commits of
-  the same line, so a scrub never restores a bit that a commit cleared or
-  clears one it set.
-- UDP-encapsulated transport packets get the context's checksum adjustment
-  applied to a TCP checksum or a non-zero UDP checksum (RFC 3948 section
-  3.1.2).
+The ingress build takes IP packets from the network, with the 8-bit local
+address index (LAI) of the receiving address in ``s_axis_pkt_tuser``, and
+delivers the inner packets of ESP packets that authenticate and pass the
+anti-replay window. Other traffic passes through unchanged.
+
+Classification
+~~~~~~~~~~~~~~
+
+The checks for oversize, malformed, fragment, IPv4 options and IPv6
+extension headers apply to every ingress packet as they do in egress, in the
+same order. A packet that passes them is classified by its IP protocol or
+next header:
+
+- protocol 50 is ESP, and the ESP header follows the IP header;
+- protocol 17 with UDP destination port ``UDP_PORT`` and a UDP payload whose
+  first four bytes are not all zero is UDP-encapsulated ESP (RFC 3948), and
+  the ESP header follows the UDP header;
+- every other packet is bypass, including UDP packets to ``UDP_PORT`` whose
+  payload is shorter than four bytes or starts with four zero bytes (IKE
+  with the non-ESP marker, NAT keepalives).
+
+A bypass packet leaves unchanged on ``m_axis_pkt`` with status bypass and SA
+index 0, in input order with the packets around it.
+
+An ESP packet is malformed (reason 0x01) when its UDP length field, if it
+has one, differs from the IP payload length, or when its ciphertext length
+is below 4 or not a multiple of 4. The ciphertext length is the input length
+less the outer IP header, the UDP header if present, the 8-byte ESP header,
+the 8-byte IV and the 16-byte ICV.
+
+SA lookup
+~~~~~~~~~
+
+The SA of an ESP packet is found in the SA table by the key (SPI, LAI). The
+table has 1,024 sets of 4 ways. The set of a key is
+
+``set = SPI[9:0] ^ SPI[19:10] ^ SPI[29:20] ^ {SPI[31:30], LAI[7:0]}``
+
+where ``SPI[k]`` is bit ``k`` of the SPI read as a big-endian integer. A key
+with no entry drops the packet with reason 0x06. A reset clears every entry.
+
+Entries are added and removed by commands (see "Commands and events"). An
+insert takes the first free way of the key's set, in way order 0 to 3. The
+table is read once per packet. A packet whose lookup reads the set before a
+command writes it sees the old contents, and one that reads it after sees
+the new. The command's done event is raised after the write, so every packet
+that enters ``s_axis_pkt`` after you have read that event sees the change.
+For packets already inside the block, which of the two goes first is free.
+Lookups are never held by commands.
+
+SA checks and sequence numbers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The SA found is checked as in egress (not installed or faulted, context not
+valid or not an ingress context, cipher, hard lifetime), with the same
+reasons. Then its sequence number is inferred and checked against the
+window.
+
+The window holds ``W`` = 1,024 numbers. Its top ``T`` is SEQ in the context,
+the highest number accepted so far (0 before the first), and bit ``j`` of
+the window stands for number ``T - j``. Without ESN the number ``N`` is the
+32-bit sequence number of the ESP header. With ESN, the low half ``s`` comes
+from the header and the high half is inferred from ``T = Th * 2^32 + Tl``
+as in RFC 4303 Appendix A:
+
+- if ``Tl >= W - 1``: the high half is ``Th + 1`` when ``s < Tl - W + 1``,
+  else ``Th``;
+- if ``Tl < W - 1``: the high half is ``Th - 1`` when ``s >= Tl - W + 1``
+  (computed modulo 2^32), else ``Th``.
+
+A number of 0, a high half below 0 and a number more than ``W - 1`` below
+``T`` are below the window (reason 0x0D). A high half of 2^32 is taken as
+below the window too. A number at or below ``T`` whose bit is set is a replay
+(reason 0x0C). These checks are made before any decryption, on the window as
+it is when the packet is dispatched.
+
+The window changes only when a packet commits, which happens after its ICV
+and trailer checks have passed. The commit checks the number again against
+the current window. A replay found there drops the packet with reason 0x0C.
+Otherwise, when ``N > T`` the window moves up by ``N - T`` (the new bits are
+clear) and SEQ becomes ``N``, and the bit of ``N`` is set. Of two packets
+with the same number in flight, the first to commit is accepted and the
+second is dropped as a replay. If the first fails its ICV or a trailer
+check, the second can still be accepted. Failures of the ICV, the trailer
+checks and the window leave the window and the counts unchanged.
+
+The pre-check sees the window as the commits accepted before it left it,
+and not the commits still in flight. Near the window edge a packet can
+therefore be dropped as a replay (0x0C) at its commit where a later look
+at the window would have given 0x0D, or where the ICV, checked against a
+high half inferred from the older top, would have failed (0x0E).
+
+BYTES counts the input length and PKTS the number of committed packets,
+dummies included. The hard-lifetime check is made at dispatch as in egress,
+and counts change at commit, so packets already in flight when a limit is
+reached still commit and can take the counts past it. The soft-lifetime
+event is raised at the commit that reaches the limit.
+
+Decryption and checks
+~~~~~~~~~~~~~~~~~~~~~
+
+The GCM nonce is the salt followed by the 8-byte IV of the packet, which
+need not equal the sequence number. The AAD is the SPI and the low half of
+the number, or with ESN the SPI, the inferred high half and the low half
+(RFC 4106 section 5). The ICV is compared with the computed tag over all 128
+bits, in a time that does not depend on the data.
+
+The decrypted text is the payload, the pad bytes, the pad length and the
+next header. When the ICV matches, these checks are made in order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Failure reason
+   * - pad length plus 2 is at most the text length, and the pad bytes are
+       1, 2, 3 and so on up to the pad length
+     - 0x0F
+   * - next header: tunnel mode 4, 41 or 59; transport mode anything but 4
+       and 41
+     - 0x10
+   * - tunnel mode: the payload holds at least a fixed IP header whose
+       version matches the next header (4 for 4, 6 for 41), and its IPv4
+       total length, or IPv6 payload length plus 40, equals the payload
+       length
+     - 0x11
+   * - tunnel mode: the outer ECN is CE and the inner ECN is Not-ECT (RFC
+       6040 section 4.2)
+     - 0x14
+
+Next header 59 is a dummy packet. It skips the inner-length and ECN checks,
+is committed, and is then dropped with reason 0x12. A dummy whose commit
+finds a replay is dropped with reason 0x0C.
+
+Delivered packets
+~~~~~~~~~~~~~~~~~
+
+In tunnel mode the output is the inner packet, the payload without padding
+and trailer. Its ECN field is combined with the outer one as in RFC 6040
+normal mode: an outer CE sets CE, an outer ECT(1) turns an inner ECT(0) into
+ECT(1), and any other combination leaves the inner field as it is. The inner
+DSCP is kept. When an IPv4 inner ECN changes, its header checksum is
+updated.
+
+In transport mode the output is the outer IP header followed by the
+payload. IPv4 gets protocol set to the next header, total length set to 20
+plus the payload length and a recomputed checksum. IPv6 gets next header
+set to the next header and payload length set to the payload length. Other
+fields are kept. When the packet arrived UDP-encapsulated and either the
+next header is 6 and the payload holds at least 18 bytes, or it is 17 with
+at least 8 bytes and a non-zero UDP checksum, the checksum field ``C``
+becomes ``C +' A``, where
+``+'`` is 16-bit one's complement addition and ``A`` is the context's
+checksum adjustment at offset 0x00C (RFC 3948 section 3.1.2).
+
+A packet leaves only after its ICV, trailer checks and commit have
+passed, so no part of a dropped packet appears on ``m_axis_pkt``. Its
+``tuser`` carries status processed, the SA index and the ordinal.
+
+Ingress contexts
+~~~~~~~~~~~~~~~~
+
+An ingress context has INGRESS set. SEQ holds the window top, and the window
+is at 0x100. LEASE is unused, and the value the block writes there is not
+specified. When an SA is fetched, and the fetch is
+not a refetch of a cached line, the block reads 12 beats, then writes the
+state (2 beats from 0x0C0) with CHECKED_OUT set and waits for the write
+response before it dispatches the SA's first packet. A fetch that finds
+CHECKED_OUT already set faults the SA: its window may be older than what was
+accepted before a reset, so the SA stays refused until you write a new
+context with CHECKED_OUT clear and install it. Eviction writes SEQ, the
+counts, STATE with CHECKED_OUT clear and the window (6 beats from 0x0C0).
+
+A packet keeps its SA's line in the cache from its lookup until its commit
+has been written to the line's state, so an eviction write-back always
+carries every committed number. An ECC scrub of the window is a
+read-modify-write ordered with commits of the same line, so a scrub never
+restores a bit that a commit cleared or clears one it set.
+
+Ingress where requests meet
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two packets of one SA with the same number in flight
+     - the first to commit is accepted, the second drops as a replay
+   * - a commit and an eviction of the same SA
+     - the line stays until the commit is written, and the write-back
+       carries the committed bit
+   * - a lookup and an SA table insert or delete of its key
+     - the lookup sees the table as it was when it read the set
+   * - two inserts of one key
+     - executed in queue order; the second answers status 0x05
+   * - a commit and a later packet of the same SA at dispatch
+     - the packet's pre-check sees every commit accepted before it
 
 Commands and events
 -------------------
 
-Commands are written to ``CMD_WORD`` and executed in order. Each completes
-with one command-done event.
+Commands are written to ``CMD_WORD`` and wait in an 8-entry queue. The
+block starts the oldest command only after the previous one has completed,
+so commands run one at a time in queue order and each completes with one
+command-done event. A command leaves the queue when it starts, and
+``CMD_SPACE`` counts the free entries. ``CMD_ARG`` is copied into the queue
+with ``CMD_WORD``, so you can write the next argument as soon as the
+previous ``CMD_WORD`` write has been answered. A write to ``CMD_WORD``
+while the queue holds 8 commands is discarded and answered with SLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -604,21 +816,28 @@ with one command-done event.
      - Effect
    * - 1
      - install
-     - drops any cached copy of the SA without a write-back, clears its
-       fault, and sets its installed bit
+     - sets the installed bit and clears the fault of the SA at once, and
+       drops any cached copy without a write-back
    * - 2
      - uninstall
-     - clears the installed bit, then waits until the SA has no packet in
-       flight, writes back its line if cached and frees it
+     - clears the installed bit at once, then writes back the SA's line if
+       it is cached and frees it
    * - 3
      - invalidate
-     - not supported by this release (status 0x01)
+     - writes back the SA's line if it is cached, wipes its keys and frees
+       it
    * - 4
      - flush
-     - not supported by this release (status 0x01)
-   * - 5, 6
-     - SA table insert and delete (ingress)
-     - not supported by this release (status 0x01)
+     - writes back the SA's line if it is cached and keeps it in use
+       (egress build; the ingress build answers status 0x01)
+   * - 5
+     - SA table insert (ingress)
+     - maps the key (``CMD_ARG`` as SPI, ``CMD_WORD`` bits 19:12 as LAI) to
+       the SA index of the command, in the first free way of its set
+   * - 6
+     - SA table delete (ingress)
+     - removes the entry of the key (``CMD_ARG``, LAI); the SA index is
+       ignored
 
 .. list-table::
    :header-rows: 1
@@ -629,10 +848,57 @@ with one command-done event.
      - done
    * - 0x01
      - unknown or unsupported op
+   * - 0x02
+     - SA table insert: every way of the set is taken, so choose another SPI
+   * - 0x03
+     - SA table delete: no entry for the key
    * - 0x04
-     - the write-back failed, and the SA is faulted
+     - the write-back failed, or a flush found the line faulted, and the SA
+       is faulted
+   * - 0x05
+     - SA table insert: the key already has an entry, which is kept
 
-Events are 64-bit words in a 64-entry queue.
+A command holds up only packets of its own SA, and those packets never
+delay the command. Packets of other SAs keep flowing while it waits. A
+command on an SA that is not cached completes at once.
+
+An install sets the installed bit and clears the fault at once. If the SA is
+cached, its line then stops taking packets. Packets of the SA that reach
+lookup from then on park on the line and do not count as dispatched, while
+packets parked before the install still replay from the line. The install
+waits until the earlier packets have their dispositions and no fetch, replay
+or lease write of the line is in flight. It then discards the line without a
+write-back and completes. If packets parked meanwhile, a new fetch is issued
+for them at that point. Like every fetch, it waits for the B response of
+every earlier write of the SA. If the SA faulted while the install waited,
+the parked packets drop with reason 0x09 instead.
+
+An invalidate stops the line in the same way and waits for the same
+conditions. It then writes the line back with the exact number and
+CHECKED_OUT clear, and overwrites the key and hash-key words with zeros.
+After the write's B response it frees the line and completes, or, if packets
+parked meanwhile, fetches the SA again for them and completes. That fetch
+starts at SEQ. A line that holds a fault is not written back. When the
+write-back fails, the invalidate completes with status 0x04, the SA is
+faulted and the parked packets drop with reason 0x09.
+
+An uninstall clears the installed bit at once, so later packets of the SA
+drop as not installed. They drop in input order behind any packets of the SA
+that are still parked, which are processed as usual. The uninstall waits
+until the SA's line has no dispatched packet, no parked packet and no fetch,
+replay or lease write in flight. It then writes the line back with the exact
+number and CHECKED_OUT clear, frees the line and completes after the write's
+B response. A line that holds a fault is freed without a write-back.
+
+A flush neither stops the line nor holds up its packets. It waits until no
+fetch, replay or lease write of the line is in flight, then writes the exact
+number with CHECKED_OUT set and completes after the write's B response. The
+write carries the state left by every packet dispatched before it. A flush of
+a line that holds a fault writes nothing and completes with status 0x04.
+
+Events are 64-bit words in a 64-entry queue. You read the oldest event in
+``EVT_LO`` and ``EVT_HI`` and remove it by writing ``EVT_POP``. Both words
+read 0 while the queue is empty, and a pop of an empty queue is ignored.
 
 .. list-table::
    :header-rows: 1
@@ -640,7 +906,9 @@ Events are 64-bit words in a 64-entry queue.
    * - Bits
      - Field
    * - 63:56
-     - type: 1 soft expiry, 2 hard expiry, 3 SA fault, 4 command done
+     - type (below)
+   * - 55:52
+     - zero
    * - 51:40
      - SA index
    * - 39:32
@@ -651,25 +919,68 @@ Events are 64-bit words in a 64-entry queue.
      - info: command op for command done, 1 for sequence overflow, 0
        otherwise
 
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Event
+     - Raised
+   * - 1
+     - soft expiry
+     - a soft byte or packet limit is reached (see "Lifetimes")
+   * - 2
+     - hard expiry
+     - the first drop for a hard limit (info 0) or for sequence overflow
+       (info 1)
+   * - 3
+     - SA fault
+     - a fetch or write of the SA's context fails, or an ingress fetch
+       finds CHECKED_OUT set
+   * - 4
+     - command done
+     - a command completes, with its tag, status, op and SA index
+
 An SA-fault event carries tag, status and info zero. An uninstall whose
 write-back fails completes with status 0x04 and also raises an SA-fault
 event.
 
+Events raised in the same cycle are queued in this order: SA cache events,
+sequence events, command completions. A pop in the same cycle makes room.
 When the queue is full, a new event is lost, ``EVT_LOST`` counts it and
-``IRQ_STATUS.OVERFLOW`` is set, one cycle after the loss. Events raised in
-the same cycle are queued in this order: SA cache events, sequence events,
-command completions. A pop in the same cycle makes room. A loss in the same
-cycle as a clear of ``EVT_LOST`` or ``OVERFLOW`` is kept. Events never stall
-traffic.
+``IRQ_STATUS.OVERFLOW`` is set, one cycle after the loss. The SA cache
+holds fault events in a short queue of its own before they reach this one,
+and a fault event lost there is counted and flagged in the same way. A loss
+in the same cycle as a clear of ``EVT_LOST`` or ``OVERFLOW`` is kept.
+Events never stall traffic.
+
+``IRQ_STATUS.EVENT`` is 1 while the queue holds an event. ``irq`` is high
+while ``IRQ_STATUS & IRQ_MASK`` is not zero.
 
 Registers
 ---------
 
-All registers are 32 bits wide. Address bits 1:0 are ignored. An access to
-an unlisted address reads 0, ignores writes and answers OKAY, and so does a
-read of a write-only register. Write strobes apply to RW fields and to the
-OVERFLOW bit. A write to ``CMD_WORD``, ``EVT_POP`` or a write-clear register
-acts whatever its strobes are.
+All registers are 32 bits wide. Address bits 1:0 are ignored. An access
+to an unlisted address reads 0, ignores writes and answers OKAY, and so
+does a read of a write-only register. Write strobes apply to RW fields and
+to the OVERFLOW bit. A write to ``CMD_WORD``, ``EVT_POP`` or a write-clear
+register acts whatever its data and strobes are. Every access is answered
+OKAY except a write to a full command queue.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Meaning
+   * - RO
+     - read only, writes are ignored
+   * - RW
+     - read and write
+   * - WO
+     - write only, reads return 0
+   * - W1C
+     - a written 1 clears the bit
+   * - WC
+     - read only, and any write clears the counter
 
 .. list-table::
    :header-rows: 1
@@ -678,16 +989,16 @@ acts whatever its strobes are.
      - Name
      - Access
      - Reset
-     - Fields
+     - Contents
    * - 0x0000
      - ID
      - RO
      - 0x534B0100 (egress), 0x534B0101 (ingress)
-     - bit 0 is 1 in the ingress build
+     - block and build, bit 0 is 1 in the ingress build
    * - 0x0004
      - CTRL
      - RW
-     - 0
+     - 0x0
      - bit 0 ENABLE: accept input packets
    * - 0x0008
      - STATUS
@@ -697,54 +1008,54 @@ acts whatever its strobes are.
    * - 0x0010
      - CTX_BASE_LO
      - RW
-     - 0
-     - context base bits 31:0, bits 8:0 read as 0
+     - 0x0
+     - context base bits 31:9, bits 8:0 read as 0
    * - 0x0014
      - CTX_BASE_HI
      - RW
-     - 0
+     - 0x0
      - context base bits 63:32
    * - 0x0018
      - UDP_PORT
      - RW
-     - 4500
+     - 4500 (0x1194)
      - bits 15:0, ingress UDP encapsulation port
    * - 0x0020
      - IRQ_STATUS
      - RO, W1C
-     - 0
-     - bit 0 EVENT (queue not empty, not writable), bit 1 OVERFLOW (sticky,
-       write 1 to clear)
+     - 0x0
+     - bit 0 EVENT (RO), bit 1 OVERFLOW (W1C)
    * - 0x0024
      - IRQ_MASK
      - RW
-     - 0
-     - bit 0 and bit 1 enable the matching status bit onto ``irq``
+     - 0x0
+     - bits 1:0 enable the matching ``IRQ_STATUS`` bit onto ``irq``
    * - 0x0030
      - CMD_WORD
      - WO
      - none
-     - bits 31:28 op, 27:20 tag, 11:0 SA index; a write pushes a command
+     - bits 31:28 op, 27:20 tag, 19:12 LAI (SA table commands), 11:0 SA
+       index; a write queues a command
    * - 0x0034
      - CMD_ARG
      - RW
-     - 0
-     - argument of the next command (SA table commands)
+     - 0x0
+     - argument queued with the next command (SPI for SA table commands)
    * - 0x0038
      - CMD_SPACE
      - RO
-     - 8
-     - free command queue entries
+     - 0x8
+     - free command queue entries, 0 to 8
    * - 0x0040
      - EVT_LO
      - RO
-     - 0
-     - bits 31:0 of the oldest event (0 when empty)
+     - 0x0
+     - bits 31:0 of the oldest event
    * - 0x0044
      - EVT_HI
      - RO
-     - 0
-     - bits 63:32 of the oldest event (0 when empty)
+     - 0x0
+     - bits 63:32 of the oldest event
    * - 0x0048
      - EVT_POP
      - WO
@@ -753,22 +1064,155 @@ acts whatever its strobes are.
    * - 0x004C
      - EVT_COUNT
      - RO
-     - 0
-     - events in the queue
+     - 0x0
+     - events in the queue, 0 to 64
    * - 0x0050
      - EVT_LOST
-     - RO, write clears
-     - 0
-     - events lost to a full queue, saturating
+     - WC
+     - 0x0
+     - events lost, 32 bits, saturating
    * - 0x0060
      - ECC_CORRECTED
-     - RO, write clears
-     - 0
-     - corrected ECC errors, saturating
+     - WC
+     - 0x0
+     - corrected ECC errors in SA context words, 32 bits, saturating
+   * - 0x0064
+     - ECC_UNCORRECTABLE
+     - WC
+     - 0x0
+     - uncorrectable ECC errors in SA context words, 32 bits, saturating
+   * - 0x0070
+     - SA_DROP_INDEX
+     - RW
+     - 0x0
+     - bits 11:0, the SA that ``SA_DROP_COUNT`` reaches
+   * - 0x0074
+     - SA_DROP_COUNT
+     - WC
+     - 0x0
+     - drop counter of the SA in ``SA_DROP_INDEX``, 32 bits, saturating
+   * - 0x0200 to 0x0244
+     - traffic counters
+     - WC
+     - 0x0
+     - nine 64-bit counters, two words each (below)
+   * - 0x0304 to 0x0350
+     - RSN_01 to RSN_14
+     - WC
+     - 0x0
+     - records of reason ``r`` at ``0x0300 + 4 * r``, 32 bits, saturating
 
-A write to ``CMD_WORD`` while the queue holds 8 commands is discarded and
-answered with SLVERR. ``irq`` is high while ``IRQ_STATUS & IRQ_MASK`` is not
-zero.
+``STATUS.READY`` is 0 while the per-SA drop counters are cleared after
+reset, which takes 4,096 cycles, and is 1 from then on. ``CMD_FULL`` is 1
+while ``CMD_SPACE`` is 0, and ``EVT_EMPTY`` is 1 while ``EVT_COUNT`` is 0.
+
+Counters
+~~~~~~~~
+
+The traffic counters count transfers at the top-level ports. A packet is
+counted at its beat with ``tlast``, and bytes are the bytes enabled by
+``tkeep`` on every beat. Output packets are counted by the status in
+``m_axis_pkt_tuser``, and a beat with status 0 is not counted.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Low word
+     - High word
+     - Name
+     - Counts
+   * - 0x0200
+     - 0x0204
+     - IN_PKTS
+     - packets accepted on ``s_axis_pkt``
+   * - 0x0208
+     - 0x020C
+     - IN_BYTES
+     - bytes accepted on ``s_axis_pkt``
+   * - 0x0210
+     - 0x0214
+     - PROCESSED_PKTS
+     - packets on ``m_axis_pkt`` with status processed
+   * - 0x0218
+     - 0x021C
+     - PROCESSED_BYTES
+     - bytes on ``m_axis_pkt`` with status processed
+   * - 0x0220
+     - 0x0224
+     - BYPASS_PKTS
+     - packets on ``m_axis_pkt`` with status bypass (0 in egress)
+   * - 0x0228
+     - 0x022C
+     - BYPASS_BYTES
+     - bytes on ``m_axis_pkt`` with status bypass (0 in egress)
+   * - 0x0230
+     - 0x0234
+     - EXCEPTION_PKTS
+     - packets on ``m_axis_pkt`` with status exception
+   * - 0x0238
+     - 0x023C
+     - EXCEPTION_BYTES
+     - bytes on ``m_axis_pkt`` with status exception
+   * - 0x0240
+     - 0x0244
+     - RECORDS
+     - records on ``m_axis_rec``
+
+The traffic counters are 64 bits wide and wrap to 0. A read of the low word
+returns bits 31:0 and latches bits 63:32 of the same count, and the high
+word returns that latched value until the next read of the low word of the
+same counter. Read the low word first. A write to either word clears the
+whole counter.
+
+``RSN_01`` to ``RSN_14`` count the records on ``m_axis_rec`` by their reason
+field, drops and exceptions alike. A record with reason 0 or above 0x14
+counts only in RECORDS.
+
+A read of a traffic or reason counter returns the transfers made before the
+cycle of its AR handshake. A clear keeps the transfers made in the cycle
+before BVALID is asserted and later, which start the new count, and
+discards the earlier ones.
+
+The per-SA drop counters are 4,096 words of 32 bits, reached through
+``SA_DROP_INDEX`` and ``SA_DROP_COUNT``. Each counts the drop records on
+``m_axis_rec`` with reason 0x07 or above whose SA index is its own. Drops
+with reasons 0x01 to 0x06 are counted only by reason. A read of
+``SA_DROP_COUNT`` returns the counter of the SA in ``SA_DROP_INDEX``, and a
+write clears it. Write ``SA_DROP_INDEX`` and wait for its response before
+you access ``SA_DROP_COUNT``. Every counter is 0 after reset. A read or
+write of ``SA_DROP_COUNT`` made before ``STATUS.READY`` is 1 is answered
+when the clearing ends.
+
+The per-SA counters share one RAM port between records and your accesses.
+While an access waits for the port, the block holds ``m_axis_rec_tvalid``
+low after each transfer, for at most two cycles per access. No record and
+no access is lost.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - a read of ``SA_DROP_COUNT`` and drop records of its SA
+     - records transferred up to the cycle of the AR handshake are
+       included, records from the first RVALID cycle on are not, and a
+       record in between may go either way
+   * - a write of ``SA_DROP_COUNT`` and drop records of its SA
+     - records transferred up to the cycle in which both the AW and the W
+       handshake are done are cleared, records from the first BVALID cycle
+       on are counted, and a record in between may go either way
+   * - a read and a write of the same counter at the same time
+     - the read returns the value before or after the clear, and which one
+       is free
+   * - drop records of one SA in consecutive cycles
+     - each is counted, one record per cycle
+
+``ECC_CORRECTED`` counts every single-bit error that the SA cache corrects,
+and ``ECC_UNCORRECTABLE`` every double-bit error it finds. Note that this
+release does not yet connect the SA cache's report of uncorrectable errors,
+so ``ECC_UNCORRECTABLE`` stays 0. The 32-bit counters (``EVT_LOST``, the ECC
+counters, the reason counters and the per-SA counters) stop at 0xFFFFFFFF
+until they are cleared.
 
 Protocol model checks
 ---------------------

@@ -24,6 +24,8 @@ SACMEM_VFLAGS := --binary --timing --assert -j 2 -Wno-fatal -Wno-lint -Wno-style
 	--top-module tb_sacmem --timescale 1ns/1ps \
 	-CFLAGS "-O1 -Wno-deprecated-declarations" -LDFLAGS -lcrypto
 
+UNIT_TESTS += test-sacmem
+
 .PHONY: test-sacmem
 
 $(SACMEM_BUILD)/dir%/Vtb_sacmem: $(SACMEM_RTL) $(SACMEM_TB) $(SACMEM_C)
