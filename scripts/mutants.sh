@@ -3,6 +3,7 @@
 #
 # Usage:
 #   scripts/mutants.sh draw UNIT COUNT TEST FILE...   add COUNT rows for FILEs
+#                                                     (FILE:FIRST-LAST keeps to a line range)
 #   scripts/mutants.sh run [OUTDIR]                   run every row on a copy
 set -uo pipefail
 
@@ -60,9 +61,12 @@ draw() {
   # List candidate lines of logic
   local cand
   cand=$(mktemp)
-  for file in "$@"; do
+  for spec in "$@"; do
+    local file=${spec%%:*} range=${spec#*:}
+    [[ $spec == *:* ]] || range=1-999999
     grep -n -E " == | != | && | \|\| | & | \| | < | > |1'b[01]|if \(!| \+ 1| - 1" "$file" |
       grep -v -E '^[0-9]+:\s*(//|input|output|localparam|parameter|wire|reg|`)' |
+      awk -F: -v first="${range%-*}" -v last="${range#*-}" '$1 >= first + 0 && $1 <= last + 0' |
       sed "s|^|$file:|"
   done > "$cand"
 
@@ -116,6 +120,14 @@ run_one() {
   else
     echo killed > "$dir/result"
   fi
+
+  # Take a recorded eqy proof in place of a kill, with the original file as gold
+  if [ "$(cat "$dir/result")" = survived ] && [ -f "dv/mutants/$id.eqy" ]; then
+    mkdir -p "$dir/gold" && cp "$file" "$dir/gold/"
+    if (cd "$dir" && timeout 1800 eqy -j 2 -f -d eqy "dv/mutants/$id.eqy") >> "$dir/log" 2>&1; then
+      echo equivalent > "$dir/result"
+    fi
+  fi
   echo "mutants: $id $(cat "$dir/result") ($test, $file:$line)"
 }
 
@@ -131,12 +143,13 @@ run() {
       printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new" "$out"
     done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
 
-  local killed=0 survived=0 other=0 waived=0
+  local killed=0 equivalent=0 survived=0 other=0 waived=0
   while IFS=$'\t' read -r id unit file line class test old new; do
     local result
     result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
     case $result in
       killed) killed=$((killed + 1)) ;;
+      equivalent) equivalent=$((equivalent + 1)) ;;
       survived)
         if grep -q -E "^$id\s" dv/mutants/waivers.tsv 2>/dev/null; then
           waived=$((waived + 1))
@@ -147,10 +160,10 @@ run() {
         fi ;;
       *) other=$((other + 1)); echo "mutants: $id $result" ;;
     esac
-  done < <(grep '^m[0-9]' "$table")
+  done < <(grep '^m[0-9]' "$table" | grep -E "^(${MUTANT_ONLY:-m[0-9]+})\s")
 
-  echo "mutants: $killed killed, $survived survived, $waived waived, $other not run to a verdict"
-  echo "mutants: $((killed + waived)) passed, $((survived + other)) failed"
+  echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run to a verdict"
+  echo "mutants: $((killed + equivalent + waived)) passed, $((survived + other)) failed"
   [ $((survived + other)) -eq 0 ]
 }
 
