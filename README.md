@@ -65,7 +65,7 @@ registers are specified in `doc/interface.rst`. The unit connections are in
 
 ## Building and testing
 
-You need Verilator 5.052, slang, Yosys, a C++ compiler, the OpenSSL
+You need Verilator 5.052, slang, Yosys, eqy, a C++ compiler, the OpenSSL
 development headers and Python 3. The test command is:
 
     make venv && make -j4 lint test elab && make mutants
@@ -79,7 +79,7 @@ checks.
 | `make test` | Unit tests, the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. |
 | `make elab` | Yosys elaboration of both builds, rejecting latches, combinational loops and undriven or multiply driven nets. |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
-| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. |
+| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make synth-report` prints cells per unit, slack and the 20 worst paths. |
 
 ## Measured results
@@ -138,9 +138,14 @@ Limits of what is built:
   so packets in flight when a limit is reached still commit.
 - The SA table has no SECDED. A corrupted key gives a 0x06 drop, and a
   corrupted SA index sends the packet to an SA whose key fails its ICV.
-- The clock has not been timed in ASAP7 on a full build. `make synth` runs
-  the reference flow hierarchically with the RAM wrappers tiled onto the
-  platform's macros, but no full-size run had finished when this was written.
+- The clock has not been timed in ASAP7 on the committed tree. One
+  full-size `make synth` of the egress build, on an earlier state of the
+  tree (before the last changes to the SA cache, `sk_evt` and the RAM
+  models), finished with 1.14 million cells and 122 macros and missed
+  450 MHz before placement: setup WNS -140.7 ps and TNS -111.8 ns at the
+  slow corner, every failing path inside `sk_sac` (50 logic levels from the
+  lookup descriptor to the park-list link registers). No fix has been made
+  yet, and the ingress build has not been synthesized.
 
 Limits of the tests:
 
@@ -156,7 +161,9 @@ Limits of the tests:
   designers. The top-level tests use the independent model.
 - The model predicts LEASE exactly only for the first fetch. After evictions
   the context check accepts any lease from SEQ + 32,768 to SEQ + 98,303.
-- Planted faults m17 and m30 survive and are waived as equivalent by
-  reading, without an eqy proof.
+- Planted faults m20 and m30 survive and are waived as equivalent by
+  reading, without an eqy proof. m17, m41 and m43 survive their tests and
+  are proved equivalent by eqy (`dv/mutants/*.eqy`); the proofs of m17 and
+  m41 start both copies with every register at zero.
 - `fault_burst` at the top level does not reach the SA cache's fault-event
   queue limit; only `test-sac` shows the lost events being counted.
