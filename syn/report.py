@@ -7,7 +7,7 @@ import re
 import sys
 
 UNIT_PREFIXES = ("sk_buf", "sk_frm", "sk_lkp", "sk_sac", "sk_seq", "sk_gcm", "sk_cbh", "sk_evt")
-SECTIONS = ("setup", "wns", "tns", "hold", "hold_path", "paths", "end")
+SECTIONS = ("setup", "wns", "tns", "failing", "hold", "hold_path", "paths", "end")
 PATH_COUNT = 20
 SEQUENTIAL = re.compile(r"DFF|DHL|DLL|fakeram|fakeregfile")
 
@@ -212,6 +212,20 @@ def main():
         else:
             print(f"{label}: {value:.1f}")
             passed += 1
+
+    # Sum the failing endpoints by unit
+    failing = collections.defaultdict(list)
+    for line in sections.get("failing", []):
+        row = re.match(r"^(\S+) \(\S+\)\s+-?[\d.]+\s+-?[\d.]+\s+(-?[\d.]+)", line)
+        if row:
+            failing[unit_of_pin(row.group(1), by_path, top)].append(float(row.group(2)))
+    if failing:
+        print(f"{'unit':<10}{'failing':>10}{'WNS ps':>10}{'TNS ps':>12}")
+        for unit in sorted(failing, key=lambda name: min(failing[name])):
+            slacks = failing[unit]
+            print(f"{unit:<10}{len(slacks):>10}{min(slacks):>10.1f}{sum(slacks):>12.1f}")
+    else:
+        print("no failing endpoints")
 
     # List the worst paths with the units they cross
     paths = read_paths(sections.get("paths", []))

@@ -22,6 +22,16 @@ define SYN_STA_TCL
 source $$::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
+
+# Leave out the paths launched by the reset synchronizer. Before placement
+# its output is one unbuffered net to every flop, so the slack of the data
+# pins behind it means nothing until layout has buffered the reset tree.
+set reset_sources [get_cells -quiet -hierarchical *rst_sync*]
+puts "sta: [llength $$reset_sources] reset synchronizer flops left out"
+if {[llength $$reset_sources] > 0} {
+  set_false_path -from $$reset_sources
+}
+
 set rpt $$::env(REPORTS_DIR)/sk_timing.rpt
 file delete $$rpt
 proc sk_section {rpt name} {
@@ -36,6 +46,9 @@ sk_section $$rpt wns
 report_wns -digits 1 >> $$rpt
 sk_section $$rpt tns
 report_tns -digits 1 >> $$rpt
+sk_section $$rpt failing
+report_checks -path_delay max -group_path_count 1000000 -endpoint_path_count 1 \
+  -slack_max 0 -format end -digits 1 >> $$rpt
 sk_section $$rpt hold
 report_worst_slack -min -digits 1 >> $$rpt
 sk_section $$rpt hold_path
@@ -54,7 +67,10 @@ syn_run = echo "synth: $(1): yosys with slang, ASAP7 macros, slow corner"; \
 	$(call syn_flow,$(1),$(2),$(3)) clean_synth > $(SYN_DIR)/$(1)/clean.log; \
 	$(call syn_flow,$(1),$(2),$(3)) synth > $(SYN_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_DIR)/$(1)/synth.log; echo "synth: $(1): synthesis failed"; exit 1; }; \
-	echo "synth: $(1): static timing"; \
+	$(call syn_sta,$(1),$(2),$(3))
+
+# Time the synthesized netlist of one run
+syn_sta = echo "synth: $(1): static timing"; \
 	echo "$$SYN_STA_TCL" > $(SYN_DIR)/$(1)/sta.tcl; \
 	$(call syn_flow,$(1),$(2),$(3)) run RUN_SCRIPT=$(SYN_DIR)/$(1)/sta.tcl RUN_LOG_NAME_STEM=sk_sta \
 	  > $(SYN_DIR)/$(1)/sta.log 2>&1 \
@@ -62,12 +78,20 @@ syn_run = echo "synth: $(1): yosys with slang, ASAP7 macros, slow corner"; \
 
 syn_reports = $(SYN_DIR)/$(1)/reports/asap7/$(2)/base
 
-.PHONY: synth synth-report synth-unit
+.PHONY: synth synth-timing synth-report synth-unit
 
 synth:
 	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
 	@for build in $(SYN_BUILDS); do \
 	  $(call syn_run,$${build},$${build},sk_$${build}_top); \
+	done
+	@$(MAKE) --no-print-directory synth-report
+
+# Time the netlists of the last synthesis again
+synth-timing:
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@for build in $(SYN_BUILDS); do \
+	  $(call syn_sta,$${build},$${build},sk_$${build}_top); \
 	done
 	@$(MAKE) --no-print-directory synth-report
 
