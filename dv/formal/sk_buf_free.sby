@@ -1,14 +1,14 @@
 [options]
 mode prove
+depth 1
 timeout 300
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang sk_buf_free.v sk_buf_free_fv.sv --top sk_buf_free_fv
+read_slang sk_buf_free.v sk_buf_free_fv.sv --top sk_buf_free_fv -G PAGES=16 -G PAGE_W=4
 prep -top sk_buf_free_fv
-memory_map
 async2sync
 opt -fast
 

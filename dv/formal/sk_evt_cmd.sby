@@ -1,9 +1,10 @@
 [options]
 mode prove
+depth 2
 timeout 300
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -I rtl/include sk_ram_1r1w.v sk_fifo.v sk_evt.v sk_evt_cmd_fv.sv --top sk_evt_cmd_fv
@@ -11,7 +12,6 @@ prep -top sk_evt_cmd_fv
 flatten
 opt_clean
 setundef -anyseq
-memory_map
 async2sync
 opt -fast
 

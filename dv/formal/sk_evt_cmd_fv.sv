@@ -38,11 +38,15 @@ module sk_evt_cmd_fv (
     input logic [63:0] frm_rec_data,
     input logic        m_axis_rec_tready,
     input logic        pick_first,
-    input logic        pick_second
+    input logic        pick_second,
+    input logic [ 5:0] probe_bit
 );
 
-  localparam int QUEUE = 8;
-  localparam logic [13:0] CMD_WORD = 14'h000c;
+  `include "sk_defs.vh"
+  `include "sk_regs.vh"
+
+  localparam int QUEUE = SK_CMD_DEPTH;
+  localparam logic [13:0] CMD_WORD = SK_REG_CMD_WORD[15:2];
 
   wire        s_axil_awready;
   wire        s_axil_wready;
@@ -143,6 +147,15 @@ module sk_evt_cmd_fv (
 
   always @(*) assume (rst_n == started);
 
+  // Hold one bit position of the command word and argument
+  logic [5:0] probe_q;
+
+  always @(posedge clk) probe_q <= probe_bit;
+
+  always @(*) begin
+    if (started) assume (probe_bit == probe_q);
+  end
+
   // Capture each write as the block does
   logic [15:0] write_addr;
   logic [31:0] write_data;
@@ -180,28 +193,30 @@ module sk_evt_cmd_fv (
   end
 
   // Follow two commands, the second queued after the first. A position
-  // counts the commands still ahead in the queue. Only tag bit 0 is
-  // compared, because pdr does not close in time with the full tag. The
-  // queue never looks at its words, so one free bit already shows a word out
-  // of place.
-  logic       first_in;
-  logic       first_out;
-  logic [3:0] first_ahead;
-  logic       first_tag;
-  logic       second_in;
-  logic [3:0] second_ahead;
-  logic       second_tag;
+  // counts the commands still ahead in the queue. One bit of each command is
+  // compared, at a position that is free but fixed for the whole run, so the
+  // proof covers every bit of the word and the argument.
+  wire  [63:0] cmd_sent = {evt_cmd_op, evt_cmd_tag, evt_cmd_lai, evt_cmd_sa, evt_cmd_arg};
+  wire  [63:0] cmd_written = {write_data, u_evt.cmd_arg};
 
-  wire        first_take = queued_in & pick_first & ~first_in & ~first_out;
-  wire        second_take = queued_in & pick_second & first_in & ~second_in;
-  wire        first_here = first_take | first_in;
-  wire        second_here = second_take | second_in;
-  wire  [3:0] first_pos = first_take ? queued : first_ahead;
-  wire  [3:0] second_pos = second_take ? queued : second_ahead;
-  wire        first_expect = first_take ? write_data[20] : first_tag;
-  wire        second_expect = second_take ? write_data[20] : second_tag;
-  wire        first_start = start & first_here & (first_pos == '0);
-  wire        second_start = start & second_here & (second_pos == '0);
+  logic        first_in;
+  logic        first_out;
+  logic [ 3:0] first_ahead;
+  logic        first_tag;
+  logic        second_in;
+  logic [ 3:0] second_ahead;
+  logic        second_tag;
+
+  wire         first_take = queued_in & pick_first & ~first_in & ~first_out;
+  wire         second_take = queued_in & pick_second & first_in & ~second_in;
+  wire         first_here = first_take | first_in;
+  wire         second_here = second_take | second_in;
+  wire  [ 3:0] first_pos = first_take ? queued : first_ahead;
+  wire  [ 3:0] second_pos = second_take ? queued : second_ahead;
+  wire         first_expect = first_take ? cmd_written[probe_bit] : first_tag;
+  wire         second_expect = second_take ? cmd_written[probe_bit] : second_tag;
+  wire         first_start = start & first_here & (first_pos == '0);
+  wire         second_start = start & second_here & (second_pos == '0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -239,9 +254,36 @@ module sk_evt_cmd_fv (
       if (first_here && second_here) assert (first_pos < second_pos);
 
       // Start each followed command once, unchanged and in order
-      if (first_start) assert (evt_cmd_tag[0] == first_expect);
-      if (second_start) assert (evt_cmd_tag[0] == second_expect);
+      if (first_start) assert (cmd_sent[probe_bit] == first_expect);
+      if (second_start) assert (cmd_sent[probe_bit] == second_expect);
       if (second_start) assert (first_out);
+    end
+  end
+
+  // Strengthen the induction with the queue state of the block
+  logic push_q;
+
+  always @(posedge clk) push_q <= rst_n & u_evt.cmd_push;
+
+  wire [2:0] first_entry = 3'(u_evt.u_cmd_fifo.rd_ptr + first_pos);
+  wire [2:0] second_entry = 3'(u_evt.u_cmd_fifo.rd_ptr + second_pos);
+
+  always @(*) begin
+    if (rst_n && started) begin
+      assert (write_addr == u_evt.aw_addr);
+      assert (write_data == u_evt.w_data);
+      assert (queued_in == push_q);
+      if (u_evt.clr_req) begin
+        assert (u_evt.aw_word == SK_REG_SA_DROP_COUNT[15:2]);
+        assert (u_evt.aw_held && u_evt.w_held && !s_axil_bvalid);
+      end
+      assert (u_evt.u_cmd_fifo.count == queued + 4'(queued_in));
+      assert (3'(u_evt.u_cmd_fifo.wr_ptr - u_evt.u_cmd_fifo.rd_ptr) == 3'(u_evt.u_cmd_fifo.count));
+      assert (running == u_evt.cmd_busy);
+      if (second_in) assert (first_in || first_out);
+      assert (!(first_in && first_out));
+      if (first_here) assert (u_evt.u_cmd_fifo.mem[first_entry][probe_bit] == first_expect);
+      if (second_here) assert (u_evt.u_cmd_fifo.mem[second_entry][probe_bit] == second_expect);
     end
   end
 

@@ -6,10 +6,10 @@ timeout 300
 abc pdr
 
 [script]
-read_slang -D SK_FV_FREE_TABLE -I rtl/include sk_ram_sp.v sk_fifo.v sk_lkp.v sk_lkp_fv.sv --top sk_lkp_fv
-prep -top sk_lkp_fv
+read_slang -I rtl/include sk_ram_sp.v sk_fifo.v sk_lkp.v sk_lkp_order_fv.sv --top sk_lkp_order_fv
+prep -top sk_lkp_order_fv
 flatten
-cutpoint sk_lkp_fv/u_lkp.row_rdata sk_lkp_fv/u_lkp.read_valid
+cutpoint sk_lkp_order_fv/u_lkp.row_rdata sk_lkp_order_fv/u_lkp.read_valid
 opt_clean
 setundef -anyseq
 memory_map
@@ -21,4 +21,4 @@ rtl/include/sk_defs.vh
 rtl/common/sk_ram_sp.v
 rtl/common/sk_fifo.v
 rtl/lkp/sk_lkp.v
-dv/formal/sk_lkp_fv.sv
+dv/formal/sk_lkp_order_fv.sv

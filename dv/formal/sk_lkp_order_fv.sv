@@ -1,6 +1,6 @@
-// SA table lookup and command proof harness
+// SA table order and command proof harness
 
-module sk_lkp_fv (
+module sk_lkp_order_fv (
     input logic        clk,
     input logic        rst_n,
     input logic        frm_dsc_valid,
@@ -27,8 +27,6 @@ module sk_lkp_fv (
     input logic [ 7:0] evt_cmd_tag,
     input logic [31:0] evt_cmd_arg,
     input logic [ 7:0] evt_cmd_lai,
-    input logic [31:0] watch_spi,
-    input logic [ 7:0] watch_lai,
     input logic        pick
 );
 
@@ -108,46 +106,21 @@ module sk_lkp_fv (
       .lkp_cmd_done_sa    (lkp_cmd_done_sa)
   );
 
-  // Start in reset, stay out of it and watch one key
-  logic        started;
-  logic [39:0] watch_q;
-  wire  [39:0] watch = {watch_spi, watch_lai};
+  // Start in reset and stay out of it
+  logic started;
 
   initial started = 1'b0;
 
-  always @(posedge clk) begin
-    started <= 1'b1;
-    watch_q <= watch;
-  end
+  always @(posedge clk) started <= 1'b1;
 
-  always @(*) begin
-    assume (rst_n == started);
-    if (started) assume (watch == watch_q);
-  end
+  always @(*) assume (rst_n == started);
 
-  // Restrict every key to sets 0 and 1 in the table proof, because with a
-  // free set index the solver needs minutes for each step past step 10.
-  // Sets share no entries, so two sets still show a clash within one.
-  function automatic logic [9:0] set_of(input logic [31:0] spi, input logic [7:0] lai);
-    return spi[9:0] ^ spi[19:10] ^ spi[29:20] ^ {spi[31:30], lai};
-  endfunction
-
-`ifndef SK_FV_FREE_TABLE
-  always @(*) begin
-    assume (set_of(watch_spi, watch_lai) <= 10'd1);
-    if (evt_cmd_valid) assume (set_of(evt_cmd_arg, evt_cmd_lai) <= 10'd1);
-    if (frm_dsc_valid) assume (set_of(frm_dsc_spi, frm_dsc_lai) <= 10'd1);
-  end
-`endif
-
-  // Remember the running command and whether it names the watched key
+  // Remember the running command
   wire         cmd_take = evt_cmd_valid & lkp_cmd_ready;
   logic        cmd_busy;
-  logic        cmd_watch;
   logic [ 3:0] cmd_op;
   logic [ 7:0] cmd_tag;
   logic [11:0] cmd_sa;
-
   logic [ 3:0] cmd_age;
 
   always @(posedge clk) begin
@@ -159,52 +132,26 @@ module sk_lkp_fv (
     if (!rst_n) begin
       cmd_busy <= 1'b0;
     end else if (cmd_take) begin
-      cmd_busy  <= 1'b1;
-      cmd_watch <= ({evt_cmd_arg, evt_cmd_lai} == watch);
-      cmd_op    <= evt_cmd_op;
-      cmd_tag   <= evt_cmd_tag;
-      cmd_sa    <= evt_cmd_sa;
+      cmd_busy <= 1'b1;
+      cmd_op   <= evt_cmd_op;
+      cmd_tag  <= evt_cmd_tag;
+      cmd_sa   <= evt_cmd_sa;
     end else if (lkp_cmd_done) begin
       cmd_busy <= 1'b0;
     end
   end
 
-  // Keep the table entry of the watched key as the command results say
-  wire         done_insert = lkp_cmd_done & cmd_watch & (lkp_cmd_done_op == SK_CMD_LKP_INSERT);
-  wire         done_delete = lkp_cmd_done & cmd_watch & (lkp_cmd_done_op == SK_CMD_LKP_DELETE);
-  logic        present;
-  logic [11:0] present_sa;
+  // Follow one descriptor through the block
+  wire        dsc_take = frm_dsc_valid & lkp_dsc_ready;
+  wire        dsc_out = lkp_dsc_valid & sac_dsc_ready;
+  logic [3:0] held;
+  logic       follow_in;
+  logic       follow_out;
+  logic [3:0] follow_ahead;
+  logic [7:0] follow_handle;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      present <= 1'b0;
-    end else if (done_insert && lkp_cmd_done_status == SK_CST_OK) begin
-      present    <= 1'b1;
-      present_sa <= cmd_sa;
-    end else if (done_delete && lkp_cmd_done_status == SK_CST_OK) begin
-      present <= 1'b0;
-    end
-  end
-
-  // Follow one descriptor through the table. Its lookup is predicted only
-  // when no command was running at its take, because the table read follows
-  // the take by one cycle and a command needs three to write.
-  wire         dsc_take = frm_dsc_valid & lkp_dsc_ready;
-  wire         dsc_out = lkp_dsc_valid & sac_dsc_ready;
-  logic [ 3:0] held;
-  logic        follow_in;
-  logic        follow_out;
-  logic [ 3:0] follow_ahead;
-  logic [ 7:0] follow_handle;
-  logic        follow_known;
-  logic        follow_hit;
-  logic [11:0] follow_sa;
-  logic [ 1:0] follow_kind;
-  logic [ 7:0] follow_rsn;
-
-  wire         follow_take = dsc_take & pick & ~follow_in & ~follow_out;
-  wire         follow_pop = dsc_out & follow_in & (follow_ahead == '0);
-  wire         follow_look = (frm_dsc_kind == SK_KIND_PROCESS);
+  wire        follow_take = dsc_take & pick & ~follow_in & ~follow_out;
+  wire        follow_pop = dsc_out & follow_in & (follow_ahead == '0);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -217,11 +164,6 @@ module sk_lkp_fv (
         follow_in     <= 1'b1;
         follow_ahead  <= held - 4'(dsc_out);
         follow_handle <= frm_dsc_handle;
-        follow_known  <= ~follow_look | (({frm_dsc_spi, frm_dsc_lai} == watch) & ~cmd_busy);
-        follow_hit    <= follow_look & present;
-        follow_sa     <= (follow_look & present) ? present_sa : frm_dsc_sa;
-        follow_kind   <= frm_dsc_kind;
-        follow_rsn    <= frm_dsc_rsn;
       end else if (follow_pop) begin
         follow_in  <= 1'b0;
         follow_out <= 1'b1;
@@ -250,36 +192,5 @@ module sk_lkp_fv (
       if (follow_pop) assert (lkp_dsc_handle == follow_handle);
     end
   end
-
-  // The order proof runs with the table read data cut free, which leaves
-  // out the checks that need the table below
-`ifndef SK_FV_FREE_TABLE
-  always @(*) begin
-    if (rst_n) begin
-      // Insert the watched key only where it is absent, and delete it only
-      // where it is present
-      if (done_insert) begin
-        if (lkp_cmd_done_status == SK_CST_OK) assert (!present);
-        if (lkp_cmd_done_status == SK_CST_EXISTS) assert (present);
-        if (lkp_cmd_done_status == SK_CST_SET_FULL) assert (!present);
-      end
-      if (done_delete) begin
-        if (lkp_cmd_done_status == SK_CST_OK) assert (present);
-        if (lkp_cmd_done_status == SK_CST_NOT_FOUND) assert (!present);
-      end
-
-      // Give the followed descriptor the table's answer
-      if (follow_pop && follow_known && follow_hit) begin
-        assert (lkp_dsc_kind == SK_KIND_PROCESS);
-        assert (lkp_dsc_sa == follow_sa);
-      end
-      if (follow_pop && follow_known && !follow_hit) begin
-        assert (lkp_dsc_kind == ((follow_kind == SK_KIND_PROCESS) ? SK_KIND_DROP : follow_kind));
-        assert (lkp_dsc_rsn == ((follow_kind == SK_KIND_PROCESS) ? SK_RSN_NO_SA : follow_rsn));
-        assert (lkp_dsc_sa == follow_sa);
-      end
-    end
-  end
-`endif
 
 endmodule
