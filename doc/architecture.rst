@@ -346,10 +346,14 @@ that has not arrived never blocks the other stream. The editor writes the
 item into its 32 KiB hold buffer and sends it once its tag has arrived (a
 pool item has its IV and ICV with its completion), with the outer header,
 UDP header, ESP header, IV and ICV. A CBC packet carries the 16-byte IV of
-``cbh_pkt_iv``. When it takes a pool completion, the editor pulses
-``frm_rel_valid`` with the job's line (``frm_rel_line``), and ``sk_sac``
-lowers the line's dispatched count then, not at dispatch, so a command on
-the SA waits until the pool has finished its packets. It emits ``m_axis_pkt`` and
+``cbh_pkt_iv``. The line of each CBC job waits in a 64-entry queue beside
+the job queues. A one-bit flag per header entry marks the pool packets, and
+when the last beat of a marked packet is taken on ``m_axis_pkt``, the editor
+pulses ``frm_rel_valid`` one cycle later with the line at the head of that
+queue (``frm_rel_line``). ``sk_sac`` lowers the line's dispatched count then,
+not at dispatch, so a command on the SA waits until its packets have left.
+The back editor never drops a pool packet, so every pool job ends in exactly
+one release, in dispatch order. The editor emits ``m_axis_pkt`` and
 one record per drop or exception through ``frm_rec_valid``, ``evt_rec_ready``,
 ``frm_rec_data[63:0]``. It keeps the 16-bit IPv4 identification counter.
 

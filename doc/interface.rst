@@ -1009,8 +1009,11 @@ it (ICV, trailer checks, dummies and replays found at the commit), but not
 across the two groups. In egress every packet that enters the pool is
 delivered, so the records of a CBC SA keep input order.
 
-A packet in the pool counts as dispatched, so an install, invalidate or
-uninstall of its SA waits until the pool has finished it. Packets of the SA
+A CBC packet counts as dispatched until its disposition is final. In egress
+that is the cycle after its last beat is taken on ``m_axis_pkt``. An
+install, invalidate or uninstall of its SA waits for that, so when you read
+the command-done event in egress, every packet of the SA that was
+dispatched before the command has left the block. Packets of the SA
 that are not yet dispatched when the command starts park as for any other
 command, and use the context fetched after it.
 

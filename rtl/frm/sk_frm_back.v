@@ -181,6 +181,7 @@ module sk_frm_back #(
   wire [127:0] pool_iv_p1;
   wire [127:0] pool_icv_p1;
   wire [CLEAR_W-1:0] pool_hdr_p1;
+  reg pool_done;
 
   sk_frm_back_merge #(
       .JOB_W  (JOB_W),
@@ -193,6 +194,7 @@ module sk_frm_back #(
       .job_pool        (job_pool),
       .job_word        (job_word),
       .job_line        (job_line),
+      .pool_done       (pool_done),
       .frm_rel_valid   (frm_rel_valid),
       .frm_rel_line    (frm_rel_line),
       .frm_fe_tap_valid(frm_fe_tap_valid),
@@ -725,6 +727,41 @@ module sk_frm_back #(
       .m_axis_pkt_tuser (m_axis_pkt_tuser)
   );
 
+  // Release a pool packet once its last beat is taken. Every header entry leaves as exactly one
+  // packet, so one flag per entry marks the packets whose line is still counted.
+  reg  pool_r2;
+  wire pool_flag_in_ready;
+  wire pool_flag_valid;
+  wire pool_flag;
+  wire [4:0] pool_flag_count;
+  wire pkt_end = m_axis_pkt_tvalid && m_axis_pkt_tready && m_axis_pkt_tlast;
+
+  sk_fifo #(
+      .WIDTH(1),
+      .DEPTH(2 * HDR_DEPTH),
+      .CNT_W(5)
+  ) u_pool_flags (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (hdr_push),
+      .in_ready (pool_flag_in_ready),
+      .in_data  (pool_r2),
+      .out_valid(pool_flag_valid),
+      .out_ready(pkt_end),
+      .out_data (pool_flag),
+      .count    (pool_flag_count)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pool_r2   <= 1'b0;
+      pool_done <= 1'b0;
+    end else begin
+      pool_r2   <= plan_pool_p1;
+      pool_done <= pkt_end && pool_flag;
+    end
+  end
+
   // Sink the fields the egress editor ignores
   wire unused_ok = &{
     1'b0,
@@ -738,7 +775,10 @@ module sk_frm_back #(
     csum_in_ready,
     rdcmd_in_ready,
     rec_in_ready,
-    body_in_ready
+    body_in_ready,
+    pool_flag_in_ready,
+    pool_flag_valid,
+    pool_flag_count
   };
 
 endmodule

@@ -11,6 +11,7 @@ module sk_frm_back_merge #(
     input  wire               job_pool,
     input  wire [  JOB_W-1:0] job_word,
     input  wire [        7:0] job_line,
+    input  wire               pool_done,
     output wire               frm_rel_valid,
     output wire [        7:0] frm_rel_line,
     input  wire               frm_fe_tap_valid,
@@ -59,6 +60,7 @@ module sk_frm_back_merge #(
   localparam SLOTS = 256;
   localparam POOL_W = 5;
   localparam POOL_SLOTS = 32;
+  localparam REL_SLOTS = 64;
 
   reg              running;
 
@@ -82,8 +84,9 @@ module sk_frm_back_merge #(
   assign plan_slot = plan_ptr[SLOT_W-1:0];
 
   // Accept a job into the queue of its stream
+  wire rel_in_ready;
   wire gcm_room = (gcm_jobs != SLOTS[SLOT_W:0]);
-  wire pool_room = (pool_jobs != POOL_SLOTS[POOL_W:0]);
+  wire pool_room = (pool_jobs != POOL_SLOTS[POOL_W:0]) && rel_in_ready;
   wire job_push = sac_bj_valid && frm_bj_ready;
   wire gcm_push = job_push && !job_pool;
   wire pool_push = job_push && job_pool;
@@ -305,15 +308,17 @@ module sk_frm_back_merge #(
 
   assign job_rd_p1 = plan_pool_p1 ? pool_job_p1 : gcm_job_p1;
 
-  // Release the line of each pool job once the pool has finished it
-  wire       rel_in_ready;
+  // Release the line of each pool job once its packet has left. A line stays queued from dispatch
+  // until a cycle after its last beat is taken, so up to 42 lines can wait (32 queued jobs, 8 header
+  // credits, the output beat and the release flop). The queue is sized past that and still gates
+  // the pool queue.
   wire       rel_out_valid;
-  wire [5:0] rel_count;
+  wire [6:0] rel_count;
 
   sk_fifo #(
       .WIDTH(8),
-      .DEPTH(POOL_SLOTS),
-      .CNT_W(6)
+      .DEPTH(REL_SLOTS),
+      .CNT_W(7)
   ) u_rel_lines (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -321,13 +326,13 @@ module sk_frm_back_merge #(
       .in_ready (rel_in_ready),
       .in_data  (job_line),
       .out_valid(rel_out_valid),
-      .out_ready(pool_take),
+      .out_ready(pool_done),
       .out_data (frm_rel_line),
       .count    (rel_count)
   );
 
-  assign frm_rel_valid = pool_take;
+  assign frm_rel_valid = pool_done;
 
-  wire unused_rel = &{1'b0, rel_in_ready, rel_out_valid, rel_count};
+  wire unused_rel = &{1'b0, rel_out_valid, rel_count};
 
 endmodule

@@ -31,6 +31,7 @@ module tb_frm_back;
     bit [7:0] tpl[64];
     bit [7:0] tag[16];
     bit cbc;
+    bit [7:0] line;
     bit [7:0] iv[16];
     bytes_t packet;
     bytes_t text;
@@ -62,6 +63,9 @@ module tb_frm_back;
   logic [ 63:0] job_seq = '0;
   logic [511:0] job_tpl = '0;
   logic         job_cbc = 1'b0;
+  logic [  7:0] job_line = '0;
+  logic         frm_rel_valid;
+  logic [  7:0] frm_rel_line;
   logic         frm_fe_tap_valid = 1'b0;
   logic [255:0] frm_fe_tdata = '0;
   logic [ 31:0] frm_fe_tkeep = '0;
@@ -123,9 +127,9 @@ module tb_frm_back;
       .job_seq          (job_seq),
       .job_tpl          (job_tpl),
       .job_cbc          (job_cbc),
-      .job_line         (8'd0),
-      .frm_rel_valid    (),
-      .frm_rel_line     (),
+      .job_line         (job_line),
+      .frm_rel_valid    (frm_rel_valid),
+      .frm_rel_line     (frm_rel_line),
       .frm_fe_tap_valid (frm_fe_tap_valid),
       .frm_fe_tdata     (frm_fe_tdata),
       .frm_fe_tkeep     (frm_fe_tkeep),
@@ -199,6 +203,9 @@ module tb_frm_back;
   int pool_sent;
   int max_pool_jobs;
   int pool_pkts_seen;
+  int rels_seen;
+  bit [7:0] want_rel[$];
+  longint want_rel_cycle[$];
   int switches;
   bit last_from_pool;
 
@@ -332,6 +339,7 @@ module tb_frm_back;
     it.hlen = inner_v6 ? 40 : 20;
     it.len = len;
     it.sa = 12'($urandom);
+    it.line = 8'($urandom);
     it.ord = next_ord++;
     it.spi = $urandom;
     it.seq = {$urandom, $urandom};
@@ -471,6 +479,7 @@ module tb_frm_back;
       job_spi = it.spi;
       job_seq = it.seq;
       job_cbc = it.cbc;
+      job_line = it.line;
       foreach (it.tpl[n]) job_tpl[8*n+:8] = it.tpl[n];
       #0.1;
       while (!frm_bj_ready && !abort) begin
@@ -642,6 +651,18 @@ module tb_frm_back;
   bit from_pool;
 
   always @(negedge clk) begin
+    if (rst_n && frm_rel_valid) begin
+      rels_seen++;
+      if (want_rel.size() == 0) begin
+        check(0, $sformatf("release of line %0d without a pool packet", frm_rel_line));
+      end else begin
+        check(frm_rel_line == want_rel[0] && cycle == want_rel_cycle[0] + 1, $sformatf(
+              "release of line %0d in cycle %0d, want line %0d in cycle %0d", frm_rel_line,
+              cycle, want_rel[0], want_rel_cycle[0] + 1));
+        void'(want_rel.pop_front());
+        void'(want_rel_cycle.pop_front());
+      end
+    end
     m_axis_pkt_tready = ($urandom_range(0, 99) < ready_pct);
     evt_rec_ready = ($urandom_range(0, 99) < rec_ready_pct);
     if (rst_n && m_axis_pkt_tvalid && m_axis_pkt_tready) begin
@@ -658,7 +679,11 @@ module tb_frm_back;
           want_it = from_pool ? want_pool.pop_front() : want_pkt.pop_front();
           want_bytes = (want_it.kind == KIND_PROCESS) ? build_expected(want_it) : want_it.packet;
           want_tuser = user_of(want_it);
-          if (from_pool) pool_pkts_seen++;
+          if (from_pool) begin
+            pool_pkts_seen++;
+            want_rel.push_back(want_it.line);
+            want_rel_cycle.push_back(cycle);
+          end
           if (pkts_seen > 1 && from_pool != last_from_pool) switches++;
           last_from_pool = from_pool;
           first_bad = -1;
@@ -733,6 +758,9 @@ module tb_frm_back;
     taps_sent = 0;
     pool_sent = 0;
     pool_pkts_seen = 0;
+    rels_seen = 0;
+    want_rel.delete();
+    want_rel_cycle.delete();
     switches = 0;
     last_from_pool = 0;
     pkts_seen = 0;
@@ -769,8 +797,11 @@ module tb_frm_back;
     check(want_pkt.size() == 0 && want_pool.size() == 0 && want_rec.size() == 0, $sformatf(
           "%s: %0d packets, %0d pool packets and %0d records missing", name, want_pkt.size(),
           want_pool.size(), want_rec.size()));
+    check(want_rel.size() == 0 && rels_seen == pool_pkts_seen, $sformatf(
+          "%s: %0d line releases for %0d pool packets", name, rels_seen, pool_pkts_seen));
     $display("back: %s done, %0d items, %0d packets (%0d from the pool), %0d records, %0d cycles",
              name, items.size(), pkts_seen, pool_pkts_seen, recs_seen, int'(cycle) - start);
+    if (pool_pkts_seen != 0) $display("back: %s released %0d lines", name, rels_seen);
     abort = 0;
   endtask
 
