@@ -36,10 +36,10 @@ export SYNTH_MINIMUM_KEEP_SIZE = 2000
 export ADDER_MAP_FILE :=
 
 # Yosys counts the flop FIFOs as memories, and the largest (dispatch job FIFO,
-# 4 words of 2,937 bits) is above the flow's 4,096-bit limit. The limit is
+# 4 words of 3,194 bits) is above the flow's 4,096-bit limit. The limit is
 # raised for them only, because every RAM wrapper above 4,096 bits is mapped
 # onto macros.
-export SYNTH_MEMORY_MAX_BITS = 12288
+export SYNTH_MEMORY_MAX_BITS = 16384
 
 # Slow corner for timing, fast corner kept for layout
 export CORNER = WC

@@ -31,6 +31,7 @@ def read_stat(path):
     modules = {}
     current = None
     in_cells = False
+    in_subs = False
     with open(path) as handle:
         for line in handle:
             header = re.match(r"^=== (.+) ===$", line.strip())
@@ -38,8 +39,10 @@ def read_stat(path):
                 name = header.group(1).lstrip("\\")
                 current = None if name == "design hierarchy" else name
                 in_cells = False
+                in_subs = False
                 if current:
-                    modules[current] = {"cells": None, "types": collections.Counter(), "area": None}
+                    modules[current] = {"cells": None, "types": collections.Counter(),
+                                        "subs": collections.Counter(), "area": None}
                 continue
             if not current:
                 continue
@@ -51,6 +54,11 @@ def read_stat(path):
                 continue
             if re.search(r"\bsubmodules$", line) or re.match(r"^\s*$", line):
                 in_cells = False
+                in_subs = bool(re.search(r"\bsubmodules$", line))
+                continue
+            sub = re.match(r"^\s+(\d+)\s+-\s+(\S+)$", line)
+            if in_subs and sub:
+                entry["subs"][sub.group(2).lstrip("\\")] += int(sub.group(1))
                 continue
             kind = re.match(r"^\s+(\d+)\s+(?:\S+\s+)?(\S+)$", line)
             if in_cells and kind and not kind.group(2)[0].isdigit():
@@ -60,6 +68,19 @@ def read_stat(path):
             if area and entry["area"] is None:
                 entry["area"] = float(area.group(1))
     return modules
+
+
+# Count the instances of every module, since identical instances share one
+def instance_counts(modules, top):
+    counts = collections.Counter({top: 1})
+    pending = [top]
+    while pending:
+        parent = pending.pop()
+        for kind, number in modules[parent]["subs"].items():
+            if kind in modules:
+                counts[kind] += counts[parent] * number
+                pending.append(kind)
+    return counts
 
 
 # Find the unit that owns a module through its instance path
@@ -177,15 +198,17 @@ def main():
     by_path = {}
     if top in modules and all(entry["cells"] is not None for entry in modules.values()):
         owners, by_path = assign_units(modules, top)
+        counts = instance_counts(modules, top)
         totals = collections.defaultdict(collections.Counter)
         for name, entry in modules.items():
             unit = owners[name]
+            copies = counts[name]
             macros = sum(n for kind, n in entry["types"].items() if kind.startswith("fake"))
             flops = sum(n for kind, n in entry["types"].items() if "DFF" in kind or "DHL" in kind)
-            totals[unit]["cells"] += entry["cells"]
-            totals[unit]["macros"] += macros
-            totals[unit]["flops"] += flops
-            totals[unit]["area"] += entry["area"] or 0.0
+            totals[unit]["cells"] += entry["cells"] * copies
+            totals[unit]["macros"] += macros * copies
+            totals[unit]["flops"] += flops * copies
+            totals[unit]["area"] += (entry["area"] or 0.0) * copies
         print(f"{'unit':<10}{'cells':>10}{'flops':>10}{'macros':>8}{'area um2':>12}")
         grand = collections.Counter()
         for unit in sorted(totals):
@@ -194,8 +217,9 @@ def main():
             print(f"{unit:<10}{row['cells']:>10}{row['flops']:>10}{row['macros']:>8}{row['area']:>12.0f}")
         print(f"{'total':<10}{grand['cells']:>10}{grand['flops']:>10}{grand['macros']:>8}{grand['area']:>12.0f}")
         macro_types = collections.Counter()
-        for entry in modules.values():
-            macro_types.update({kind: n for kind, n in entry["types"].items() if kind.startswith("fake")})
+        for name, entry in modules.items():
+            macro_types.update({kind: n * counts[name] for kind, n in entry["types"].items()
+                                if kind.startswith("fake")})
         for kind in sorted(macro_types):
             print(f"macro {kind}: {macro_types[kind]}")
         passed += 1

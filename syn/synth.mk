@@ -61,11 +61,18 @@ sk_section $$rpt end
 endef
 export SYN_STA_TCL
 
-# Run synthesis and timing for one run (name, file list, top)
+# Run synthesis and timing for one run (name, file list, top). The slang
+# reader gives every instance its own module, so identical instances (the
+# AES rounds, the CBC engines) are merged again before synthesis, and each
+# is mapped once.
 syn_run = echo "synth: $(1): yosys with slang, ASAP7 macros, slow corner"; \
 	mkdir -p $(SYN_DIR)/$(1); \
 	$(call syn_flow,$(1),$(2),$(3)) clean_synth > $(SYN_DIR)/$(1)/clean.log; \
-	$(call syn_flow,$(1),$(2),$(3)) synth > $(SYN_DIR)/$(1)/synth.log 2>&1 \
+	$(call syn_flow,$(1),$(2),$(3)) do-yosys-canonicalize > $(SYN_DIR)/$(1)/synth.log 2>&1 \
+	  || { tail -n 30 $(SYN_DIR)/$(1)/synth.log; echo "synth: $(1): reading the RTL failed"; exit 1; }; \
+	python3 syn/dedup.py $(SYN_DIR)/$(1)/results/asap7/$(3)/base/1_1_yosys_canonicalize.rtlil \
+	  || { echo "synth: $(1): merging identical modules failed"; exit 1; }; \
+	$(call syn_flow,$(1),$(2),$(3)) synth >> $(SYN_DIR)/$(1)/synth.log 2>&1 \
 	  || { tail -n 30 $(SYN_DIR)/$(1)/synth.log; echo "synth: $(1): synthesis failed"; exit 1; }; \
 	$(call syn_sta,$(1),$(2),$(3))
 
@@ -80,12 +87,15 @@ syn_reports = $(SYN_DIR)/$(1)/reports/asap7/$(2)/base
 
 .PHONY: synth synth-timing synth-report synth-unit
 
-synth:
-	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
-	@for build in $(SYN_BUILDS); do \
-	  $(call syn_run,$${build},$${build},sk_$${build}_top); \
-	done
+# Synthesize the builds side by side, each on its own Yosys process
+synth: $(addprefix synth-build-,$(SYN_BUILDS))
 	@$(MAKE) --no-print-directory synth-report
+
+synth-build-%:
+	@test -n "$$FLOW_HOME" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@start=$$(date +%s); \
+	$(call syn_run,$*,$*,sk_$*_top); \
+	echo "synth: $*: finished in $$(( $$(date +%s) - start )) s"
 
 # Time the netlists of the last synthesis again
 synth-timing:
