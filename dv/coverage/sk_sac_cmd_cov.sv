@@ -10,7 +10,7 @@ module sk_sac_cmd_cov (
     input logic        sac_cmd_done,
     input logic [11:0] cmd_sa,
     input logic        cmd_line_valid,
-    input logic [ 5:0] cmd_line_tag,
+    input logic        cmd_tag_ok,
     input logic        cmd_line_unused,
     input logic [ 8:0] cmd_line_pcnt,
     input logic        mem_wd_valid,
@@ -37,7 +37,7 @@ module sk_sac_cmd_cov (
   logic busy;
   logic parked;
 
-  assign cached = running & cmd_line_valid & (cmd_line_tag == cmd_sa[11:6]);
+  assign cached = running & cmd_line_valid & cmd_tag_ok;
   assign busy   = cached & ~cmd_line_unused;
   assign parked = cached & (cmd_line_pcnt != 9'd0);
 

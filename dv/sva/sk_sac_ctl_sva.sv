@@ -110,7 +110,7 @@ bind sk_sac_ctl sk_sac_ctl_sva u_sk_sac_ctl_sva (
     .refill_dcnt     (ln_dcnt[cmd_line]),
     .refill_busy     (ln_wr_busy[cmd_line]),
     .line_idle_unheld(ln_valid[lk_line] && ln_state[lk_line] == 2'd0 &&
-                      !(cmd_pin_park && cmd_line == lk_line)),
+                      !(cmd_pin_hold && cmd_line == lk_line)),
     .line_pcnt       (ln_pcnt[lk_line]),
     .fd_take         (dsp_fd_take),
     .fd_state        (ln_state[mem_fd_line]),

@@ -121,10 +121,11 @@ module sk_seq_ing_sva (
       wr_line
   ));
 
-  // A read of the row being written gets its data from the forwarding path
+  // A read of the row being written gets its data from the forwarding path,
+  // unless the request is taken back before stage 3
   a_collision_forwarded :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ram_wr && rd_en && ram_wr_line == rd_line |-> ##3 (v_s3 && (!reads_s3 || fwd_s3)));
+      ram_wr && rd_en && ram_wr_line == rd_line |-> ##2 (!v_s3 || !reads_s3 || fwd_s3));
 
   a_lim_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n) !(lim_wr && lim_rd_en));
@@ -174,9 +175,9 @@ bind sk_seq_ing sk_seq_ing_sva u_sk_seq_ing_sva (
     .ram_wr     (ram_wr),
     .ram_wr_line(h0_line),
     .rd_en      (rd_en),
-    .rd_line    (in_line),
-    .lim_wr     (lim_wr),
-    .lim_wr_line(line_s4),
+    .rd_line    (line_s1),
+    .lim_wr     (lim_wr_s5),
+    .lim_wr_line(line_s5),
     .lim_rd_en  (lim_rd_en),
     .v_s3       (v_s3),
     .reads_s3   (reads_s3),

@@ -24,10 +24,10 @@ localparam SEQ_LIM_PKTS_LSB = 64;
 // Host window image width in the context
 localparam SEQ_HOST_WIN_W = 1024;
 
-// Forwarding history ages, a write is visible to reads four cycles on
+// Forwarding history ages, a write is visible to reads three cycles on
 localparam SEQ_AGE_W = 3;
-localparam [2:0] SEQ_AGE_LIVE = 3'd3;
-localparam [2:0] SEQ_AGE_OLD = 3'd4;
+localparam [2:0] SEQ_AGE_LIVE = 3'd2;
+localparam [2:0] SEQ_AGE_OLD = 3'd3;
 
 // Commit queue, deep enough for the three commits in flight and one waiting
 localparam SEQ_CQ_DEPTH = 4;

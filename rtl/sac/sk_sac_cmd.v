@@ -35,10 +35,14 @@ module sk_sac_cmd #(
     input  wire [ 3:0] ln_cmd_valid,
     input  wire [23:0] ln_cmd_tag,
 
+    // Allocations, which can take the command's line for another SA
+    input wire       ln_alloc,
+    input wire [7:0] lk_line,
+    input wire [5:0] lk_tag,
+
     // State of the command's line, which counts as bad when it holds a fault or a failed fill
     output reg  [7:0] cmd_line,
     input  wire       cmd_line_valid,
-    input  wire [5:0] cmd_line_tag,
     input  wire       cmd_line_idle,
     input  wire       cmd_line_unused,
     input  wire       cmd_line_unparked,
@@ -49,7 +53,7 @@ module sk_sac_cmd #(
 
     // Line actions
     output wire cmd_pin_valid,
-    output wire cmd_pin_park,
+    output wire cmd_pin_hold,
     output wire cmd_replay_stop,
     output wire cmd_snap_req,
     output wire cmd_snap_flush,
@@ -131,6 +135,11 @@ module sk_sac_cmd #(
 
   reg     [       SK_WAYS-1:0] cmd_hitv;
   reg     [               1:0] cmd_way;
+  reg                          cmd_tag_ok;
+  wire    [     SK_LINE_W-1:0] cmd_probe_line;
+  wire                         alloc_probe_line;
+  wire                         alloc_cmd_line;
+  wire                         alloc_same_tag;
   wire                         cmd_probe_go;
   wire                         cmd_probe_hit;
   wire                         cmd_is_install;
@@ -140,6 +149,7 @@ module sk_sac_cmd #(
   wire                         cmd_keeps_list;
   wire                         cmd_release;
   wire                         cmd_own_line;
+  wire                         cmd_pin_park;
   wire                         cmd_settled;
   wire                         cmd_fill_take;
   wire    [        FQ_SRC-1:0] flt_valid;
@@ -182,9 +192,26 @@ module sk_sac_cmd #(
   assign cmd_map_installed = cmd_is_install;
   assign cmd_map_faulted = cmd_is_install ? 1'b0 : faulted[cmd_sa];
 
+  // Follow the tag of the command's line in a flop. The tag changes only by allocation,
+  // so the flop is set from the probe hit and cleared by an allocation for another SA.
+  assign cmd_probe_line = {cmd_sa[SK_SET_W-1:0], cmd_way};
+  assign alloc_probe_line = ln_alloc && (lk_line == cmd_probe_line);
+  assign alloc_cmd_line = ln_alloc && (lk_line == cmd_line);
+  assign alloc_same_tag = (lk_tag == cmd_sa[SK_SA_W-1:SK_SET_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_tag_ok <= 1'b0;
+    end else if (cmd_phase == CMD_PROBE) begin
+      cmd_tag_ok <= !alloc_probe_line || alloc_same_tag;
+    end else if (alloc_cmd_line) begin
+      cmd_tag_ok <= alloc_same_tag;
+    end
+  end
+
   // The line can leave the SA while the command waits, when a failed fill has replayed
   // its drops or a faulted line has drained, and in the probe cycle to a victim choice
-  assign cmd_own_line = cmd_line_valid && (cmd_line_tag == cmd_sa[SK_SA_W-1:SK_SET_W]);
+  assign cmd_own_line = cmd_line_valid && cmd_tag_ok;
 
   // A settled line has no fill, replay or lease write. Install, invalidate and uninstall
   // also wait for the dispatched packets, and an uninstall lets the parked ones replay.
@@ -195,13 +222,15 @@ module sk_sac_cmd #(
   assign cmd_pin_valid = (cmd_phase == CMD_WAIT) || (cmd_phase == CMD_SNAP) ||
       (cmd_keeps_list && ((cmd_phase == CMD_WB) || (cmd_phase == CMD_WBD) ||
                           (cmd_phase == CMD_RELEASE) || (cmd_phase == CMD_REFILL)));
-  assign cmd_pin_park = cmd_pin_valid && cmd_keeps_list && cmd_own_line;
+  assign cmd_pin_hold = cmd_pin_valid && cmd_keeps_list && cmd_tag_ok;
+  assign cmd_pin_park = cmd_pin_hold && cmd_line_valid;
 
   // Descriptors parked before the line stopped still replay, so that commands in a row
   // cannot hold a parked list back for good. Count them from the first cycle of the wait
   // and stop the replay walker once they are gone.
   assign cmd_keep_now = cmd_keep_load ? cmd_line_pcnt : cmd_keep;
-  assign cmd_replay_stop = cmd_pin_park && (cmd_keep_now == {SAC_CNT_W{1'b0}});
+  assign cmd_replay_stop = cmd_pin_park &&
+      (cmd_keep_load ? cmd_line_unparked : (cmd_keep == {SAC_CNT_W{1'b0}}));
 
   assign cmd_snap_req = (cmd_phase == CMD_SNAP);
   assign cmd_snap_flush = cmd_is_flush;

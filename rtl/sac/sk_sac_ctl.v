@@ -179,7 +179,10 @@ module sk_sac_ctl #(
   wire [SK_LINES*SAC_CNT_W-1:0] ln_pcnt_all;
   wire [             TAG_W-1:0] ln_tag            [0:SK_LINES-1];
   wire [                   1:0] ln_state          [0:SK_LINES-1];
+  // Dispatched counts, read by the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [         SAC_CNT_W-1:0] ln_dcnt           [0:SK_LINES-1];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [         SAC_CNT_W-1:0] ln_pcnt           [0:SK_LINES-1];
   wire [          SK_LINES-1:0] ln_bad;
   wire [          SK_LINES-1:0] ln_drop;
@@ -187,6 +190,9 @@ module sk_sac_ctl #(
   wire [          SK_LINES-1:0] ln_wr_busy;
   wire [          SK_LINES-1:0] ln_dirty;
   wire [          SK_LINES-1:0] ln_rf;
+  wire [          SK_LINES-1:0] ln_idle;
+  wire [          SK_LINES-1:0] ln_unused;
+  wire [          SK_LINES-1:0] ln_unparked;
 
   // Set views
   wire [     SK_SET_W-1:0] lk_probe_set;
@@ -206,6 +212,8 @@ module sk_sac_ctl #(
   // Lookup
   wire [      SK_SA_W-1:0] lk_query_sa;
   wire                     lk_park;
+  wire                     lk_hit_park;
+  wire [    SK_LINE_W-1:0] lk_hit_line;
   wire                     lk_count;
   wire                     lk_alloc;
   wire [    SK_LINE_W-1:0] lk_line;
@@ -302,7 +310,8 @@ module sk_sac_ctl #(
   wire [      SK_SA_W-1:0] cmd_sa;
   wire [    SK_LINE_W-1:0] cmd_line;
   wire                     cmd_pin_valid;
-  wire                     cmd_pin_park;
+  wire                     cmd_pin_hold;
+  wire                     ln_alloc;
   wire                     cmd_replay_stop;
   wire                     cmd_snap_req;
   wire                     cmd_snap_flush;
@@ -366,7 +375,7 @@ module sk_sac_ctl #(
       .mem_wd_line    (mem_wd_line),
       .mem_wd_err     (mem_wd_err),
       .cmd_pin_valid  (cmd_pin_valid),
-      .cmd_pin_park   (cmd_pin_park),
+      .cmd_pin_hold   (cmd_pin_hold),
       .cmd_line       (cmd_line),
       .cmd_fill_take  (cmd_fill_take),
       .cmd_drop_valid (cmd_drop_valid),
@@ -390,7 +399,10 @@ module sk_sac_ctl #(
       .ln_drop_flt    (ln_drop_flt),
       .ln_wr_busy     (ln_wr_busy),
       .ln_dirty       (ln_dirty),
-      .ln_rf          (ln_rf)
+      .ln_rf          (ln_rf),
+      .ln_idle        (ln_idle),
+      .ln_unused      (ln_unused),
+      .ln_unparked    (ln_unparked)
   );
 
 
@@ -432,6 +444,8 @@ module sk_sac_ctl #(
       .ln_set_held      (ln_set_held),
       .ln_set_tag       (ln_set_tag),
       .lk_park          (lk_park),
+      .lk_hit_park      (lk_hit_park),
+      .lk_hit_line      (lk_hit_line),
       .lk_count         (lk_count),
       .lk_alloc         (lk_alloc),
       .lk_line          (lk_line),
@@ -467,6 +481,8 @@ module sk_sac_ctl #(
       .rst_n      (rst_n),
       .lk_park    (lk_park),
       .lk_line    (lk_line),
+      .lk_hit_park(lk_hit_park),
+      .lk_hit_line(lk_hit_line),
       .lk_handle  (lk_handle),
       .lk_desc    (lk_park_desc),
       .lk_pcnt    (ln_pcnt[lk_line]),
@@ -488,6 +504,9 @@ module sk_sac_ctl #(
       .rp_cache   (rp_cache),
       .rp_out_desc(rp_out_desc)
   );
+
+  // Allocation as the table takes it, behind a refetch start on the same line
+  assign ln_alloc = lk_alloc && !(rf_start_valid && (rf_start_line == lk_line));
 
   // Fill done outcome. A refetch that saw a commit land while it ran fails like an error.
   assign fd_refetch = ln_rf[mem_fd_line];
@@ -682,18 +701,20 @@ module sk_sac_ctl #(
       .cmd_sa             (cmd_sa),
       .ln_cmd_valid       (ln_cmd_valid),
       .ln_cmd_tag         (ln_cmd_tag),
+      .ln_alloc           (ln_alloc),
+      .lk_line            (lk_line),
+      .lk_tag             (lk_tag),
       .cmd_line           (cmd_line),
       .cmd_line_valid     (ln_valid[cmd_line]),
-      .cmd_line_tag       (ln_tag[cmd_line]),
-      .cmd_line_idle      (ln_state[cmd_line] == SAC_LN_IDLE),
-      .cmd_line_unused    (ln_dcnt[cmd_line] == {SAC_CNT_W{1'b0}}),
-      .cmd_line_unparked  (ln_pcnt[cmd_line] == {SAC_CNT_W{1'b0}}),
+      .cmd_line_idle      (ln_idle[cmd_line]),
+      .cmd_line_unused    (ln_unused[cmd_line]),
+      .cmd_line_unparked  (ln_unparked[cmd_line]),
       .cmd_line_wr_busy   (ln_wr_busy[cmd_line]),
       .cmd_line_bad       (ln_bad[cmd_line] || ln_drop[cmd_line]),
       .cmd_line_pcnt      (ln_pcnt[cmd_line]),
       .cmd_line_pop       (dsp_rp_take && rp_line == cmd_line),
       .cmd_pin_valid      (cmd_pin_valid),
-      .cmd_pin_park       (cmd_pin_park),
+      .cmd_pin_hold       (cmd_pin_hold),
       .cmd_replay_stop    (cmd_replay_stop),
       .cmd_snap_req       (cmd_snap_req),
       .cmd_snap_flush     (cmd_snap_flush),

@@ -65,7 +65,7 @@ module sk_sac_lines #(
 
     // Commands
     input wire       cmd_pin_valid,
-    input wire       cmd_pin_park,
+    input wire       cmd_pin_hold,
     input wire [7:0] cmd_line,
     input wire       cmd_fill_take,
     input wire       cmd_drop_valid,
@@ -93,7 +93,12 @@ module sk_sac_lines #(
     output reg  [      LINES-1:0] ln_drop_flt,
     output reg  [      LINES-1:0] ln_wr_busy,
     output reg  [      LINES-1:0] ln_dirty,
-    output reg  [      LINES-1:0] ln_rf
+    output reg  [      LINES-1:0] ln_rf,
+
+    // Per-line flags, decoded ahead of the line multiplexers
+    output wire [      LINES-1:0] ln_idle,
+    output wire [      LINES-1:0] ln_unused,
+    output wire [      LINES-1:0] ln_unparked
 );
 
   `include "sk_defs.vh"
@@ -103,9 +108,11 @@ module sk_sac_lines #(
   reg [          1:0] ln_state[0:LINES-1];
   reg [SAC_CNT_W-1:0] ln_dcnt [0:LINES-1];
   reg [SAC_CNT_W-1:0] ln_pcnt [0:LINES-1];
+  wire [LINES-1:0] ln_free;
 
   // Read the four ways of the probed set and of the decided set. A line pinned by a
-  // command is never a victim.
+  // command is never a victim. The held flag leaves out the valid bit, because the lookup
+  // reads it only on a valid hit.
   always @(*) begin : p_views
     integer w;
     reg [SK_LINE_W-1:0] line;
@@ -113,16 +120,14 @@ module sk_sac_lines #(
       line = {lk_probe_set, w[1:0]};
       ln_probe_valid[w] = ln_valid[line];
       ln_probe_tag[TAG_W*w+:TAG_W] = ln_tag[line];
-      ln_probe_free[w] = !(cmd_pin_valid && cmd_line == line) && (!ln_valid[line] ||
-          ((ln_state[line] == SAC_LN_IDLE) && (ln_dcnt[line] == {SAC_CNT_W{1'b0}}) &&
-           (ln_pcnt[line] == {SAC_CNT_W{1'b0}}) && !ln_wr_busy[line]));
+      ln_probe_free[w] = !(cmd_pin_valid && cmd_line == line) && ln_free[line];
 
       line = {lk_set, w[1:0]};
       ln_set_valid[w] = ln_valid[line];
-      ln_set_busy[w] = (ln_state[line] != SAC_LN_IDLE);
+      ln_set_busy[w] = !ln_idle[line];
       ln_set_bad[w] = ln_bad[line];
-      ln_set_parked[w] = (ln_pcnt[line] != {SAC_CNT_W{1'b0}});
-      ln_set_held[w] = cmd_pin_park && (cmd_line == line);
+      ln_set_parked[w] = !ln_unparked[line];
+      ln_set_held[w] = cmd_pin_hold && (cmd_line == line);
       ln_set_tag[TAG_W*w+:TAG_W] = ln_tag[line];
 
       line = {cmd_set, w[1:0]};
@@ -159,9 +164,20 @@ module sk_sac_lines #(
       wire ev_fr_drop = dsp_fr_take && fr_drop && (fr_line == gw);
       wire ev_dirty = (dsp_dirty_valid && dsp_dirty_line == gw) ||
           (seq_rel_valid && seq_cv_ok && seq_rel_line == gw);
-      wire reap = ln_valid[gw] && ln_bad[gw] && (ln_state[gw] == SAC_LN_IDLE) &&
-          (ln_dcnt[gw] == {SAC_CNT_W{1'b0}}) && (ln_pcnt[gw] == {SAC_CNT_W{1'b0}}) &&
-          !ln_wr_busy[gw] && !ev_count && !ev_park;
+      wire reap = ln_valid[gw] && ln_bad[gw] && ln_idle[gw] && ln_unused[gw] &&
+          ln_unparked[gw] && !ln_wr_busy[gw] && !ev_count && !ev_park;
+
+      // Net count changes, so that each count takes one adder
+      wire [1:0] dcnt_up = {1'b0, ev_count} + {1'b0, ev_pop_count};
+      wire [1:0] dcnt_down = {1'b0, ev_rel} + {1'b0, ev_seq_rel} + {1'b0, ev_fr_drop};
+      wire [2:0] dcnt_step = {1'b0, dcnt_up} - {1'b0, dcnt_down};
+      wire pcnt_step = ev_park ^ ev_pop;
+
+      assign ln_idle[gw] = (ln_state[gw] == SAC_LN_IDLE);
+      assign ln_unused[gw] = (ln_dcnt[gw] == {SAC_CNT_W{1'b0}});
+      assign ln_unparked[gw] = (ln_pcnt[gw] == {SAC_CNT_W{1'b0}});
+      assign ln_free[gw] = !ln_valid[gw] ||
+          (ln_idle[gw] && ln_unused[gw] && ln_unparked[gw] && !ln_wr_busy[gw]);
 
       assign ln_tag_all[TAG_W*gw+:TAG_W] = ln_tag[gw];
       assign ln_state_all[2*gw+:2] = ln_state[gw];
@@ -183,11 +199,10 @@ module sk_sac_lines #(
           ln_rf[gw] <= 1'b0;
         end else begin
           // Counts
-          ln_dcnt[gw] <= ln_dcnt[gw] + {{(SAC_CNT_W - 1) {1'b0}}, ev_count} +
-              {{(SAC_CNT_W - 1) {1'b0}}, ev_pop_count} - {{(SAC_CNT_W - 1) {1'b0}}, ev_rel} -
-              {{(SAC_CNT_W - 1) {1'b0}}, ev_seq_rel} - {{(SAC_CNT_W - 1) {1'b0}}, ev_fr_drop};
-          ln_pcnt[gw] <= ln_pcnt[gw] - {{(SAC_CNT_W - 1) {1'b0}}, ev_pop} +
-              {{(SAC_CNT_W - 1) {1'b0}}, ev_park};
+          ln_dcnt[gw] <= ln_dcnt[gw] + {{(SAC_CNT_W - 3) {dcnt_step[2]}}, dcnt_step};
+          if (pcnt_step) begin
+            ln_pcnt[gw] <= ev_park ? ln_pcnt[gw] + 1'b1 : ln_pcnt[gw] - 1'b1;
+          end
 
           // Line life cycle. A refetch keeps the line busy until its own replay starts.
           if (ev_rf_start) begin

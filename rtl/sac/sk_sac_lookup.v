@@ -49,6 +49,8 @@ module sk_sac_lookup #(
 
     // Line actions
     output reg         lk_park,
+    output wire        lk_hit_park,
+    output wire [ 7:0] lk_hit_line,
     output reg         lk_count,
     output reg         lk_alloc,
     output reg  [ 7:0] lk_line,
@@ -228,6 +230,11 @@ module sk_sac_lookup #(
   // A hit parks behind a fill, a replay or earlier parked descriptors, and on a line
   // that an install is settling
   assign hit_parks = ln_set_busy[hit_way] || ln_set_parked[hit_way] || ln_set_held[hit_way];
+
+  // Park on a hit, decided apart from the victim path for the replay walker
+  assign lk_hit_park = (lk_phase == LK_DECIDE) && lk_process && lk_any_hit && hit_fresh &&
+      hit_parks;
+  assign lk_hit_line = hit_line;
 
   // Lookup decision. A result is pushed only when the queue has room, because a
   // waiting decision can change as the line state moves on.

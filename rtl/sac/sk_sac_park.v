@@ -9,6 +9,8 @@ module sk_sac_park #(
     // Descriptor parked by the lookup
     input wire        lk_park,
     input wire [ 7:0] lk_line,
+    input wire        lk_hit_park,
+    input wire [ 7:0] lk_hit_line,
     input wire [ 7:0] lk_handle,
     input wire [DSC_W-1:0] lk_desc,
     input wire [ 8:0] lk_pcnt,
@@ -103,8 +105,9 @@ module sk_sac_park #(
   // Replay walker: one descriptor every other cycle. A descriptor parked in this cycle
   // (rp_append) is not yet in rp_pcnt, and one parked in the cycle before (rp_pending) is
   // counted but joins the list only at the end of this cycle. The walker takes either by
-  // its handle when no linked descriptor stands before it.
-  assign rp_append = lk_park && (lk_line == rp_line);
+  // its handle when no linked descriptor stands before it. Only a hit can park on the
+  // line under replay, because a victim is idle, so the append skips the victim path.
+  assign rp_append = lk_hit_park && (lk_hit_line == rp_line);
   assign rp_pending = pk_valid && (pk_line == rp_line);
   assign rp_linked_none = (rp_pcnt == {SAC_CNT_W{1'b0}}) ||
       (rp_pending && rp_pcnt == {{(SAC_CNT_W - 1) {1'b0}}, 1'b1});

@@ -105,7 +105,7 @@ module sk_seq #(
   reg  [  SK_SA_W-1:0] sa_s2;
   reg  [ SK_LEN_W-1:0] len_s2;
   reg  [    MUT_W-1:0] mut_s2;
-  reg  [    ROW_W-1:0] row_s2;
+  wire [    ROW_W-1:0] row_s2;
 
   // Stage 3
   reg                  v_s3;
@@ -177,11 +177,7 @@ module sk_seq #(
   reg                  v_s7;
   reg  [SK_LINE_W-1:0] line_s7;
   reg  [  STATE_W-1:0] st_s7;
-  reg                  v_s8;
-  reg  [SK_LINE_W-1:0] line_s8;
-  reg  [  STATE_W-1:0] st_s8;
 
-  wire [    ROW_W-1:0] ram_rd_data;
   wire [    ROW_W-1:0] ram_wr_data;
   reg  [  STATE_W-1:0] dec_state;
   reg                  dec_corr;
@@ -244,7 +240,9 @@ module sk_seq #(
   assign seq_sq_ready = run_q && (credit_used < WR_DEPTH[CREDIT_W-1:0]);
   assign seq_sq_blocked = lease_block[ctl_sq_qline];
 
-  // Sequence state RAM
+  // Read the state RAM at stage 1 from the registered operation, because the
+  // handshake and line arrive late and fan out to every macro. The row is
+  // decoded straight from the macro outputs at stage 2.
   sk_ram_1r1w #(
       .DEPTH (SK_LINES),
       .WIDTH (ROW_W),
@@ -254,9 +252,9 @@ module sk_seq #(
       .wr_en  (v_s5),
       .wr_addr(line_s5),
       .wr_data(ram_wr_data),
-      .rd_en  (op_take),
-      .rd_addr(ctl_sq_line),
-      .rd_data(ram_rd_data)
+      .rd_en  (v_s1),
+      .rd_addr(line_s1),
+      .rd_data(row_s2)
   );
 
   // Encode and decode every state word
@@ -296,7 +294,6 @@ module sk_seq #(
     sa_s2   <= sa_s1;
     len_s2  <= len_s1;
     mut_s2  <= mut_s1;
-    row_s2  <= ram_rd_data;
 
     op_s3   <= op_s2;
     line_s3 <= line_s2;
@@ -308,7 +305,8 @@ module sk_seq #(
     unc_s3  <= dec_unc;
   end
 
-  // Forward the newest state of the same line still on its way to the RAM
+  // Forward the newest state of the same line from the writes the stage 1
+  // read could not see
   always @(*) begin
     fwd_s3 = 1'b1;
     if (v_s5 && line_s5 == line_s3) begin
@@ -317,8 +315,6 @@ module sk_seq #(
       cur_s3 = st_s6;
     end else if (v_s7 && line_s7 == line_s3) begin
       cur_s3 = st_s7;
-    end else if (v_s8 && line_s8 == line_s3) begin
-      cur_s3 = st_s8;
     end else begin
       cur_s3 = st_s3;
       fwd_s3 = 1'b0;
@@ -458,8 +454,6 @@ module sk_seq #(
     };
     line_s7 <= line_s6;
     st_s7 <= st_s6;
-    line_s8 <= line_s7;
-    st_s8 <= st_s7;
   end
 
   // Stage 6, soft lifetime and the write request
@@ -521,7 +515,6 @@ module sk_seq #(
       v_s5 <= 1'b0;
       v_s6 <= 1'b0;
       v_s7 <= 1'b0;
-      v_s8 <= 1'b0;
       line_s4 <= {SK_LINE_W{1'b0}};
       op_s4 <= SEQ_OP_PKT;
       credit_used <= {CREDIT_W{1'b0}};
@@ -546,7 +539,6 @@ module sk_seq #(
       v_s5 <= v_s4;
       v_s6 <= v_s5;
       v_s7 <= v_s6;
-      v_s8 <= v_s7;
       line_s4 <= line_s3;
       op_s4 <= op_s3;
 

@@ -171,9 +171,9 @@ module sk_seq_ing #(
   reg  [      SK_SA_W-1:0] sa_s2;
   reg  [     SK_LEN_W-1:0] len_s2;
   reg  [             63:0] num_s2;
-  reg  [       ST_ROW-1:0] st_row_s2;
-  reg  [      WIN_ROW-1:0] win_row_s2;
-  reg  [      LIM_ROW-1:0] lim_row_s2;
+  wire [       ST_ROW-1:0] st_row_s2;
+  wire [      WIN_ROW-1:0] win_row_s2;
+  wire [      LIM_ROW-1:0] lim_row_s2;
 
   // Stage 3
   reg  [   SEQ_KIND_W-1:0] kind_s3;
@@ -233,10 +233,11 @@ module sk_seq_ing #(
   reg                      wr_s5;
   reg  [        LIM_W-1:0] slim_s5;
   reg                      lim_bad_s5;
+  reg                      lim_wr_s5;
   reg                      mute_s5;
 
   // Forwarding history of RAM writes, newest first. Two commit-path writes and
-  // one fill can land within the four cycles a write stays invisible to reads.
+  // one fill can land within the three cycles a write stays invisible to reads.
   reg                      h0_valid;
   reg  [    SEQ_AGE_W-1:0] h0_age;
   reg  [    SK_LINE_W-1:0] h0_line;
@@ -279,9 +280,6 @@ module sk_seq_ing #(
   wire                     lim_rd_en;
 
   // RAM ports
-  wire [       ST_ROW-1:0] st_rd_row;
-  wire [      WIN_ROW-1:0] win_rd_row;
-  wire [      LIM_ROW-1:0] lim_rd_row;
   wire                     ram_wr;
   wire [         ST_W-1:0] st_wr_plain;
   wire [     WIN_BITS-1:0] win_wr_plain;
@@ -535,8 +533,12 @@ module sk_seq_ing #(
   end
 
   assign in_line = phase_q ? (scrub_valid ? scrub_line : cp_line) : ctl_sq_line;
-  assign rd_en = (op_take & (ctl_sq_op != SEQ_OP_FILL)) | scrub_go | (cp_req & cp_commit);
-  assign lim_rd_en = cp_req & cp_commit;
+
+  // Read the RAMs at stage 1 from registered requests. The request handshakes
+  // arrive late in the cycle, and the enable and address fan out to every
+  // macro. The rows are decoded straight from the macro outputs at stage 2.
+  assign rd_en = v_s1 & (kind_s1 != SEQ_KIND_FILL) & (kind_s1 != SEQ_KIND_RELEASE);
+  assign lim_rd_en = v_s1 & (kind_s1 == SEQ_KIND_COMMIT);
 
   assign seq_sq_blocked = 1'b0;
   assign seq_renew_valid = 1'b0;
@@ -553,8 +555,8 @@ module sk_seq_ing #(
       .wr_addr(h0_line),
       .wr_data(st_wr_row),
       .rd_en  (rd_en),
-      .rd_addr(in_line),
-      .rd_data(st_rd_row)
+      .rd_addr(line_s1),
+      .rd_data(st_row_s2)
   );
 
   sk_ram_1r1w #(
@@ -567,8 +569,8 @@ module sk_seq_ing #(
       .wr_addr(h0_line),
       .wr_data(win_wr_row),
       .rd_en  (rd_en),
-      .rd_addr(in_line),
-      .rd_data(win_rd_row)
+      .rd_addr(line_s1),
+      .rd_data(win_row_s2)
   );
 
   sk_ram_1r1w #(
@@ -577,16 +579,17 @@ module sk_seq_ing #(
       .ADDR_W(SK_LINE_W)
   ) u_lim_ram (
       .clk    (clk),
-      .wr_en  (lim_wr),
-      .wr_addr(line_s4),
+      .wr_en  (lim_wr_s5),
+      .wr_addr(line_s5),
       .wr_data(lim_wr_row),
       .rd_en  (lim_rd_en),
-      .rd_addr(cp_line),
-      .rd_data(lim_rd_row)
+      .rd_addr(line_s1),
+      .rd_data(lim_row_s2)
   );
 
   // Writes come from the newest history entry. Soft limits are written by the
-  // first packet of a line on even cycles, and only commits read them, on odd ones.
+  // first packet of a line at stage 5, a cycle of the other parity from the
+  // commit reads at stage 1, so the two never meet on the limit RAM.
   assign ram_wr = v_s5 & wr_s5;
   assign st_wr_plain = h0_st;
   assign win_wr_plain = {{(WIN_BITS - WIN_SIZE) {1'b0}}, h0_win};
@@ -625,7 +628,7 @@ module sk_seq_ing #(
 
     for (gw = 0; gw < SEQ_LIM_WORDS; gw = gw + 1) begin : g_lim
       sk_secded_enc u_enc (
-          .data(slim_s4[64*gw+:64]),
+          .data(slim_s5[64*gw+:64]),
           .code(lim_wr_row[SAC_ECC_W*gw+:SAC_ECC_W])
       );
 
@@ -656,9 +659,6 @@ module sk_seq_ing #(
     sa_s2 <= sa_s1;
     len_s2 <= len_s1;
     num_s2 <= num_s1;
-    st_row_s2 <= st_rd_row;
-    win_row_s2 <= win_rd_row;
-    lim_row_s2 <= lim_rd_row;
 
     kind_s3 <= kind_s2;
     line_s3 <= line_s2;
@@ -1044,6 +1044,7 @@ module sk_seq_ing #(
       cq_count <= {SEQ_CQ_CNT_W{1'b0}};
       cq_issued <= {SEQ_CQ_CNT_W{1'b0}};
       mute_s5 <= 1'b0;
+      lim_wr_s5 <= 1'b0;
       v_s1 <= 1'b0;
       v_s2 <= 1'b0;
       v_s3 <= 1'b0;
@@ -1076,6 +1077,7 @@ module sk_seq_ing #(
       v_s4 <= v_s3 & ~(kill_s3 & cmrel_s3);
       v_s5 <= v_s4;
       mute_s5 <= kill_s4 & cmrel_s4;
+      lim_wr_s5 <= lim_wr;
 
       // Queue every commit-path request until its verdict. After a take-back
       // the older requests still in the pipeline stay issued.
