@@ -95,7 +95,7 @@ checks.
 | `make test` | Unit tests (including the CBC engine, the CBC pool and the HMAC pad-state unit), the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. |
 | `make elab` | Yosys elaboration of both builds, rejecting latches, combinational loops and undriven or multiply driven nets. |
 | `make coverage` | Line and branch coverage of the RTL from 40 top-level runs of both builds, per unit and in total against 90%, with the exclusions of `dv/coverage/exclusions.tsv` (each with its reason) and the cover points of `dv/coverage/cover_points.tsv`. A figure below target or a missed cover point is printed, and fails the target only with `COVERAGE_STRICT=1`. |
-| `make formal` | SymbiYosys proofs of `dv/formal` at small sizes (FIFO order and loss, page ownership, command order, SA table lookups). Each proof property is also a concurrent assertion in `dv/sva`. |
+| `make formal` | SymbiYosys proofs of `dv/formal` at small sizes (FIFO order and loss, page ownership, command order, SA table contents and lookups, CBC collector order). |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
@@ -129,7 +129,7 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Line coverage of the RTL, both builds | at least 90% | 98.2% (2,191 of 2,231 line points) | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 98.1% (1,707 of 1,740) | `make coverage` |
 | Cover points of the test plan | every one hit | 128 of 152 hit | `make coverage` |
-| Proofs | every one passes | 7 of 7 (6 unbounded, 1 to 12 cycles) | `make formal` |
+| Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
 | Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -630.2 ps (egress) and -592.6 ps (ingress) at the slow corner, on the tree before the park-list change and the refetch | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
@@ -226,11 +226,10 @@ Limits of the tests:
   error, the commit-time uncorrectable error, a write-back error of a
   command and the refetch fault drop (`make coverage` lists them). Unit
   tests are not included in the coverage figures.
-- `make formal` proves the `sk_lkp` table to a depth of 12 cycles only, so a
-  duplicate entry written by a second insert without a report is not
-  seen there. The `sk_evt` command proof compares bit 0 of the tag, and the
-  `sk_buf` free-list proof runs at 4 pages. There is no proof of the CBC
-  collector order or of the SA cache.
+- `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
+  sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
+  at 4 slots. There is no proof of the SA cache, and the collector proof
+  has no concurrent counterpart in `dv/sva`.
 
 - `esp_check.py` cannot re-parse some valid packets with scapy, so `modes`
   and `dr04` send only TCP and UDP packets of at least 40 (IPv4) or 60
