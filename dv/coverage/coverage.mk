@@ -14,11 +14,12 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_EG_RUNS ?= $(filter-out $(TB_KNOWN_FAIL),random:3 cbc_mixed:51 counters:22 dr11:9 \
 	dr07_flush:46 cbc_inval:53 ecc_clean:40 dr06:42 cbc:50 limits:15 dr08:43 fault_burst:21 \
 	axi_err:11 regs:14 seq_top:16 rf_err:45 cmd_full:23 exceptions:4 dr05:7 ecc_corr:41 \
-	first_access:31 modes:2)
+	first_access:31 modes:2 store_full:62 install_park:61 ecc_pair:63 axil_hold:60 \
+	install_held:65 fault_pileup:66)
 COV_ING_RUNS ?= $(filter-out $(TB_ING_KNOWN_FAIL),random.3 cbc_mixed.51 cbc_inval.54 \
 	counters.15 dr01.11 dr06.42 lkp.10 ecc_clean.40 cbc.50 sa_checks.8 bypass.7 replay.5 \
 	forged.4 dr09.41 axi_err.14 cases.2 cmd_full.19 first_access.17 first_access.18 trailer.6 \
-	regs.16)
+	regs.16 cmd_wb_err.60 ecc_corr.61 ecc_unc.62 install_park.63 cbc_full.64)
 
 # Bind the cover modules. A bind to a module that a build lacks is ignored.
 COV_SV := $(wildcard $(COV_DIR)/*_cov.sv)

@@ -4,6 +4,7 @@ typedef class sk_ing_counter_tests;
 typedef class sk_ing_recovery_tests;
 typedef class sk_ing_perf_tests;
 typedef class sk_ing_cbc_tests;
+typedef class sk_ing_cover_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -46,6 +47,10 @@ class sk_ing_tests;
       "cbc", "cbc_mixed", "cbc_dr03", "cbc_perf", "cbc_inval": begin
         sk_ing_cbc_tests cbc_tests = new(env);
         cbc_tests.run_test(name);
+      end
+      "cmd_wb_err", "ecc_corr", "ecc_unc", "install_park", "cbc_full", "cbc_overload": begin
+        sk_ing_cover_tests cover_tests = new(env);
+        cover_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase

@@ -17,5 +17,6 @@ package sk_tb_pkg;
   `include "sk_tb_recovery.svh"
   `include "sk_tb_counters.svh"
   `include "sk_tb_cbc.svh"
+  `include "sk_tb_cover.svh"
 
 endpackage

@@ -3,6 +3,7 @@
 typedef class sk_counter_tests;
 typedef class sk_recovery_tests;
 typedef class sk_cbc_tests;
+typedef class sk_cover_tests;
 
 class sk_tests;
   sk_env env;
@@ -48,6 +49,11 @@ class sk_tests;
       "cbc", "cbc_mixed", "cbc_perf", "cbc_inval": begin
         sk_cbc_tests cbc_tests = new(env);
         cbc_tests.run_test(name, found);
+      end
+      "axil_hold", "install_park", "install_held", "store_full", "ecc_pair", "cbc_overload",
+          "fault_pileup": begin
+        sk_cover_tests cover_tests = new(env);
+        cover_tests.run_test(name, found);
       end
       default: found = 0;
     endcase

@@ -21,6 +21,7 @@ package sk_tb_ing_pkg;
   `include "sk_tb_ing_recovery.svh"
   `include "sk_tb_ing_perf.svh"
   `include "sk_tb_ing_cbc.svh"
+  `include "sk_tb_ing_cover.svh"
 
 endpackage
 
