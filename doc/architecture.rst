@@ -755,6 +755,13 @@ run, and smaller ones are flattened into their parents. OpenSTA then times
 the netlist at the slow corner (WC) with the 2.22 ns clock, 50 ps of
 uncertainty and 600 ps input and output budgets on the data ports.
 
+The slang reader elaborates every instance into a module of its own, so
+before synthesis ``syn/dedup.py`` merges the modules whose netlists are
+identical apart from private names (the AES rounds of ``sk_gcm``, the eight
+CBC engines, the SECDED coders and many FIFOs). Each merged module is
+mapped once and instantiated where its copies were. ``make -j2 synth`` runs
+the two builds side by side, one Yosys process each.
+
 Only data pins are timed before placement. Reset recovery and removal are
 not checked, and the paths launched by the reset synchronizer are a false
 path, because the reset net is not yet buffered and its slack means nothing

@@ -198,25 +198,31 @@ Limits of what is built:
   list) misses by 357.9 ps on the same command path.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
-  as well. No test measures the GCM rate beside such an overload.
+  as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
+  egress (`cbc_overload`).
 - A CBC fill takes 141 cycles from its last read beat, against 19 or 23
   for GCM, and a GCM fill queued behind it waits.
 - Each CBC engine has about 73,000 to 77,000 cells (two 1,920-bit round-key
-  slots, a 16-entry text buffer, one AES round, SHA-256), so the pool is
-  close to 620,000 cells.
+  slots, a 16-entry text buffer, one AES round, SHA-256), so the egress
+  pool has 671,297 cells (`make synth-unit SYN_UNIT=sk_cbh`).
+- The key-schedule and stage registers of `sk_gcm_aes` form one kept module
+  of about 67,000 cells, above the few tens of thousands that each ABC run
+  should get. Its 28 rounds are separate modules of about 6,000 cells.
 - `sk_seq_ing` holds about 12,000 flops outside its RAMs, most of them in a
   write queue of window images.
 
 Limits of the tests:
 
-- `cbc_inval` (egress, seed 53) fails and is listed in `TB_KNOWN_FAIL`. It
-  expects every packet of the SA that was dispatched before an invalidate
-  to leave `m_axis_pkt` before the command-done event. In each of its four
-  rounds one such packet has not left when the test reads the event. The
-  block completes the command once the pool has finished the SA's packets,
-  which is what the specification states, so the last packet may still be
-  leaving the back editor. The test does not yet tell these two cases
-  apart.
+- `install_held` (egress, seed 65) fails and is listed in `TB_KNOWN_FAIL`.
+  With both outputs held, 2 to 4 packets of a cached GCM SA are accepted
+  and the SA is then installed. The specification says that the install
+  waits until the earlier packets have their dispositions, that is, until
+  they are delivered, but the done event arrives about 440 cycles after
+  the command while the packets are still held. The block releases a GCM
+  packet's hold on its line at dispatch, and an egress CBC packet's only
+  when it has left `m_axis_pkt`. Sequence numbers and host memory are
+  correct. Either the GCM release moves to the back editor as for CBC, or
+  the specification states the dispatch as the release point.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 24 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
@@ -242,8 +248,8 @@ Limits of the tests:
 - The recovery tests reach internal state only through
   `dv/tb/sk_tb_sac_probe.svh` (cache line of an SA, dirty flag, bit flips in
   the RAM models, dispatch monitor points), so a renamed internal signal
-  breaks every top-level test. `ECC_UNCORRECTABLE` is checked to increase,
-  not for an exact value.
+  breaks every top-level test. Only the ingress `ecc_unc` run checks
+  `ECC_UNCORRECTABLE` for an exact value; the others check that it grows.
 - No test covers two commit-time error reports in one cycle, and the
   counter checks do not reach 32-bit saturation or a loss in the same cycle
   as a clear of `EVT_LOST`.
@@ -251,5 +257,8 @@ Limits of the tests:
   reading, without an eqy proof. m17, m41 and m43 survive their tests and
   are proved equivalent by eqy (`dv/mutants/*.eqy`); the proofs of m17 and
   m41 start both copies with every register at zero.
-- `fault_burst` at the top level does not reach the SA cache's fault-event
-  queue limit; only `test-sac` shows the lost events being counted.
+- `fault_burst` and `fault_pileup` at the top level do not reach the SA
+  cache's fault-event queue limit; only `test-sac` shows the lost events
+  being counted. From the ports at most about 16 faults can be raised in 8
+  cycles against a queue of 8 that drains one per cycle, so the limit may
+  be out of reach of any top-level test.
