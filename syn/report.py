@@ -70,16 +70,18 @@ def read_stat(path):
     return modules
 
 
-# Count the instances of every module, since identical instances share one
+# Count the instances of every module per unit, since identical instances
+# share one module, also across units
 def instance_counts(modules, top):
-    counts = collections.Counter({top: 1})
-    pending = [top]
-    while pending:
-        parent = pending.pop()
-        for kind, number in modules[parent]["subs"].items():
+    counts = collections.Counter()
+
+    def walk(name, unit, copies):
+        counts[(name, unit)] += copies
+        for kind, number in modules[name]["subs"].items():
             if kind in modules:
-                counts[kind] += counts[parent] * number
-                pending.append(kind)
+                walk(kind, unit_of_module(kind) or unit, copies * number)
+
+    walk(top, "top", 1)
     return counts
 
 
@@ -197,12 +199,11 @@ def main():
     modules = read_stat(stat_path) if os.path.exists(stat_path) else {}
     by_path = {}
     if top in modules and all(entry["cells"] is not None for entry in modules.values()):
-        owners, by_path = assign_units(modules, top)
+        by_path = assign_units(modules, top)[1]
         counts = instance_counts(modules, top)
         totals = collections.defaultdict(collections.Counter)
-        for name, entry in modules.items():
-            unit = owners[name]
-            copies = counts[name]
+        for (name, unit), copies in counts.items():
+            entry = modules[name]
             macros = sum(n for kind, n in entry["types"].items() if kind.startswith("fake"))
             flops = sum(n for kind, n in entry["types"].items() if "DFF" in kind or "DHL" in kind)
             totals[unit]["cells"] += entry["cells"] * copies
@@ -217,8 +218,8 @@ def main():
             print(f"{unit:<10}{row['cells']:>10}{row['flops']:>10}{row['macros']:>8}{row['area']:>12.0f}")
         print(f"{'total':<10}{grand['cells']:>10}{grand['flops']:>10}{grand['macros']:>8}{grand['area']:>12.0f}")
         macro_types = collections.Counter()
-        for name, entry in modules.items():
-            macro_types.update({kind: n * counts[name] for kind, n in entry["types"].items()
+        for (name, unit), copies in counts.items():
+            macro_types.update({kind: n * copies for kind, n in modules[name]["types"].items()
                                 if kind.startswith("fake")})
         for kind in sorted(macro_types):
             print(f"macro {kind}: {macro_types[kind]}")
