@@ -816,6 +816,18 @@ the same for one module of the egress file list.
      - 35
      - -357.9
      - -1,682.2
+   * - Egress, present tree, second timing attempt (``make synth``)
+     - 1,842,894
+     - 368,583
+     - 193
+     - -338.7
+     - -1,842.4
+   * - Ingress, present tree, second timing attempt (``make synth``)
+     - 2,065,858
+     - 413,192
+     - 229
+     - -1,306.5
+     - -2,300.4
    * - ``sk_aes_round`` (``make synth-unit SYN_UNIT=sk_aes_round``)
      - 6,647
      - 763
@@ -823,25 +835,89 @@ the same for one module of the egress file list.
      - see below
      - see below
 
-In both full-size runs every failing path but a few in ``sk_seq_ing`` and
-``sk_evt`` lies in ``sk_sac``. The worst start at ``cmd_line`` in
-``sk_sac_cmd`` and end, after 56 to 64 cells, at the line flags of
-``sk_sac_ctl`` (egress) or the park-list links (ingress). In ingress the
-read enable of the ``sk_seq_ing`` state RAM misses by 536 ps (376
-endpoints), and 30 endpoints of ``sk_evt`` miss by up to 28 ps.
+The first full-size runs failed in ``sk_sac`` on paths that start at
+``cmd_line`` in ``sk_sac_cmd``, read the tag of the command's line, decide
+``cmd_pin_park``, pass the lookup decision and the replay walker's finish,
+and end after 56 to 64 cells at the line flags or the park-list links. In
+ingress the read enable of the ``sk_seq_ing`` state RAM missed by 536 ps
+and 30 endpoints of ``sk_evt`` by up to 28 ps.
 
-The ``sk_sac`` unit run of the present tree has the same worst path, from
-``cmd_line`` to the dispatched counts of the line table in
-``sk_sac_lines`` (56 cells, -357.9 ps), and 16 failing endpoints in
-``sk_seq`` (-180.5 ps).
+The second attempt changed these paths. The command follows the tag of its
+line in a flop (``cmd_tag_ok``), set at the probe and updated only when an
+allocation lands on that line, and the held flag of a set comes from flops
+only. The replay walker appends from the registered hit line. The per-line
+idle, unused and free flags are decoded before the line multiplexers, and a
+count takes one adder per update. ``sk_seq`` and ``sk_seq_ing`` read their
+state, window and limit RAMs at stage 1 from registered signals.
 
-In the ``sk_sac_ctl`` run no path to the park-list registers fails (the
-worst link register has 193 ps of slack). Its worst register-to-register
-path (-350.7 ps, 55 cells) starts at ``cmd_line`` in ``sk_sac_cmd``, reads
-the tag of the command's line, decides ``cmd_pin_park``, passes the lookup
-decision and the replay walker's finish, and ends at the line state flags.
-Paths from the unit's input ports are charged the full 600 ps port budget,
-so their slack is lower than at the top level.
+In the present ingress run 2,139 endpoints of ``sk_sac`` fail, to
+-1,306.5 ps, and 37 of ``sk_evt``, to -162.7 ps. The worst paths run 28
+cells from ``cmd_sa`` in ``sk_sac_cmd`` to the park queue (``rq_mem`` in
+``sk_sac_park``), and one OA211 gate on them takes 2.0 ns for a fanout of
+4, because its load is not buffered before placement. Registering the
+command's SA compare for the park queue would shorten them.
+
+In the present egress run every failing endpoint lies in ``sk_sac``
+(10,268 endpoints to -338.7 ps, and 4 in the ``sk_seq`` part to -84.6 ps).
+The worst path, 58 cells, starts at the replay walker's line (``rp_line``
+in ``sk_sac_park``), passes the park and dispatch selection, the blocked
+flag of that line in ``sk_seq`` (a 256-way multiplexer), the dispatch take,
+and ends at the dispatched counts of the line table in ``sk_sac_lines``.
+Reading the blocked flag of the replay head one cycle ahead would take the
+multiplexer out of it.
+
+Every unit but ``sk_sac`` closes in its own run (``make synth-unit``),
+with the worst register-to-register slack below. The ``sk_evt`` endpoints
+that fail in the ingress build start in other units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Worst register-to-register slack (ps)
+   * - ``sk_cbh`` (the pool, eight engines)
+     - 671,297
+     - 607.8
+   * - ``sk_cbh_eng`` (one engine, egress and ingress)
+     - 72,948 and 77,357
+     - 812.1 and 702.5
+   * - ``sk_gcm`` (egress)
+     - 370,273
+     - 910.4
+   * - ``sk_frm_back`` and ``sk_frm_back_ing``
+     - 131,365 and 131,295
+     - 375.5, and at least 699
+   * - ``sk_frm_front`` and ``sk_frm_front_ing``
+     - 28,221 and 23,190
+     - at least 988 and 1,020
+   * - ``sk_buf``
+     - 60,047
+     - 878.2
+   * - ``sk_lkp``
+     - 35,131
+     - at least 1,211
+   * - ``sk_sac_mem`` with the fill engine and HMAC unit
+     - 53,427
+     - 859.4
+   * - ``sk_seq_ing`` (ingress)
+     - 116,527
+     - 364.1
+   * - ``sk_seq``
+     - 33,548
+     - 831
+   * - ``sk_evt``
+     - 55,058
+     - 370.8
+
+The ``sk_seq_ing`` run had its write queue in RAM macros, and the shipped
+unit keeps it in flops (about 5,300 more), with the same worst path ending
+at flops. Paths from a unit's input ports are charged the full 600 ps port
+budget in these runs, so the table gives register-to-register slack.
+
+The kept ``sk_gcm_aes`` module holds about 67,000 cells of key-schedule and
+stage registers outside its 28 rounds, above the few tens of thousands
+each ABC run should get. Every other kept module is below 60,000 cells.
 
 One AES round with the tower-field S-box takes 6,647 cells and 763 um2, so
 the two keystream lanes of ``sk_gcm`` spend about 21,400 um2 on their 28

@@ -250,13 +250,15 @@ test or run that covers it. A row whose test does not exist yet says so.
        invalidate of a CBC SA completes while its packets are still in the
        pool.
      - medium
-     - A CBC job keeps its line counted until the back editor takes its
-       completion and pulses ``frm_rel_valid`` with the line.
+     - A CBC job keeps its line counted until its packet's last beat has
+       left ``m_axis_pkt``, when the back editor pulses ``frm_rel_valid``
+       with the line.
      - ``test-sac`` (CBC jobs released by the testbench after a random
-       delay). ``cbc_inval`` (egress) shows the command waiting about
-       12,500 cycles for the pool, but fails because it also expects the
-       last packet to have left ``m_axis_pkt`` before the done event, and
-       is listed as a known failure
+       delay), ``test-back`` (each release one cycle after its pool
+       packet's last beat, in order), and ``cbc_inval`` (egress), which
+       expects every earlier packet of the SA out before the done event.
+       GCM packets still release their line at dispatch, and
+       ``install_held`` fails on that and is listed as a known failure
    * - C-3
      - Egress. The IPv6 UDP checksum summed an 8-byte IV and a tag that
        arrives after the data, which is wrong for a CBC packet.

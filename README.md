@@ -98,7 +98,7 @@ checks.
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes (FIFO order and loss, page ownership, command order, SA table contents and lookups, CBC collector order). |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
-| `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
+| `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
 
 ## Measured results
 
@@ -126,11 +126,14 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Ingress CBC, N = 1,500 bytes, AES-128 | reported | 26.9 Gb/s (M = 200.5) | `make test` (`cbc_perf`, ingress) |
 | CBC pool alone, N = 1,500 bytes, AES-256 and AES-128, either direction | at least 24 Gb/s | 26.0 Gb/s (M = 207.9) | `make test` (`test-cbh`) |
 | CBC engine alone, N = 1,500 bytes | at most 1,800 cycles per packet | 1,666 cycles | `make test` (`test-cbheng`) |
-| Line coverage of the RTL, both builds | at least 90% | 98.2% (2,191 of 2,231 line points) | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | 98.1% (1,707 of 1,740) | `make coverage` |
-| Cover points of the test plan | every one hit | 128 of 152 hit | `make coverage` |
+| Egress, N = 1,500 bytes, one CBC packet in two | CBC at least 24 Gb/s, GCM reported | CBC 27.3 Gb/s (M = 197.73), GCM 25.9 Gb/s (M = 208.35) | `make test` (`cbc_overload`) |
+| Egress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 26.7 Gb/s (M = 202.38), GCM 55.3 Gb/s (M = 97.72) | `make test` (`cbc_overload`) |
+| Ingress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 25.7 Gb/s (M = 210.3), GCM 52.0 Gb/s (M = 103.8) | `make test` (`cbc_overload`, ingress) |
+| Line coverage of the RTL, both builds | at least 90% | 98.7% (2,200 of 2,229 line points) | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 98.6% (1,723 of 1,748) | `make coverage` |
+| Cover points of the test plan | every one hit | 146 of 152 hit | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
-| Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -630.2 ps (egress) and -592.6 ps (ingress) at the slow corner, on the tree before the park-list change and the refetch | `make synth` |
+| Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
 at the same ports as the GCM figures in the steady state.
@@ -140,14 +143,17 @@ of the first replayed packet, and the fill latency from a fill's read
 address to the dispatch of its first packet (egress includes the lease
 write).
 
-Synthesis on ASAP7 (`make synth`, slow corner, 2.22 ns clock, data pins
-only before placement) of both builds, on the tree before the park-list
-change and the refetch:
+Synthesis on ASAP7 (`make -j2 synth`, slow corner, 2.22 ns clock, data pins
+only before placement) of the present tree:
 
-| Build | Cells | Flops | Macros | Area (um2) | Setup WNS (ps) | Setup TNS (ns) |
-|---|---|---|---|---|---|---|
-| Egress | 1,077,048 | 135,062 | 154 | 243,670 | -630.2 | -2,411.5 |
-| Ingress | 1,232,605 | 153,028 | 215 | 281,707 | -592.6 | -2,734.6 |
+| Build | Cells | Flops | Macros | Area (um2) | Setup WNS (ps) | Setup TNS (ns) | Failing endpoints |
+|---|---|---|---|---|---|---|---|
+| Egress | 1,842,894 | 234,755 | 193 | 368,583 | -338.7 | -1,842.4 | 10,272 |
+| Ingress | 2,065,858 | 258,514 | 229 | 413,192 | -1,306.5 | -2,300.4 | 2,176 |
+
+The egress build took 1 h 24 min from start to timing report (Yosys
+1 h 16 min at 4.0 GB peak) and the ingress build 1 h 38 min (Yosys 1 h 30
+min at 4.5 GB), side by side and with a CI run beside them on 8 cores.
 
 The area of every unit and the worst paths are in `doc/architecture.rst`
 ("Synthesis").
@@ -183,19 +189,25 @@ Limits of what is built:
   so packets in flight when a limit is reached still commit.
 - The SA table has no SECDED. A corrupted key gives a 0x06 drop, and a
   corrupted SA index sends the packet to an SA whose key fails its ICV.
-- The clock misses 450 MHz before placement in both builds, after two
-  attempts. The worst paths run in `sk_sac` from the command's line
-  (`cmd_line`) through the tag compare, the pin decision, the lookup and the
-  replay walker to the line flags or park-list links, 56 to 64 cells deep
-  (egress -630.2 ps, ingress -592.6 ps). The park-list path of the earlier
-  run is fixed (+193 ps in a `make synth-unit` run of `sk_sac_ctl`), but
-  the command path still misses there by 350.7 ps. In ingress the read
-  enable of the `sk_seq_ing` state RAM misses by 536.3 ps, and 30 endpoints
-  of `sk_evt` by up to 27.7 ps. Registering the command's pin decision and
-  the per-set held flag, and the state RAM read enable, are the planned
-  fixes. The present tree (with the refetch) has not been synthesized at
-  full size. A `make synth-unit SYN_UNIT=sk_sac` run of it (egress file
-  list) misses by 357.9 ps on the same command path.
+- The clock misses 450 MHz before placement after two attempts (`make
+  synth`, egress -338.7 ps, ingress -1,306.5 ps). In ingress the worst
+  paths run 28 cells from the command's SA (`cmd_sa` in `sk_sac_cmd`) to
+  the park queue (`rq_mem` in `sk_sac_park`), and one OA211 gate on them
+  takes 2.0 ns for a fanout of 4, a load that is not yet buffered before
+  placement. 37 endpoints of `sk_evt` miss by up to 162.7 ps. In egress
+  every failing path lies in the SA cache, and the worst run 58 cells from
+  the replay walker's line
+  (`rp_line` in `sk_sac_park`) through the dispatch take and the
+  `sk_seq` blocked flag of the line (a 256-way multiplexer) to the
+  dispatched counts of the line table. The second attempt registered the
+  command's own-line check and held flag, took the replay append from the
+  registered hit line, split the per-line count update and read the
+  sequence state RAMs a stage earlier. That removed the command path of
+  the first run (-630.2 ps egress, -592.6 ps ingress) and the `sk_seq_ing`
+  read-enable path (-536.3 ps). Reading the blocked flag of the replay head
+  a cycle ahead, and registering the command's SA compare for the park
+  queue, are the next changes. Every unit but `sk_sac` has positive slack
+  in its own `make synth-unit` run.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
@@ -225,13 +237,13 @@ Limits of the tests:
   the specification states the dispatch as the release point.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
-  but 24 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
-  hit, among them a lost SA-fault event, two ECC errors in one cycle,
-  backpressure on the register-bus responses, an install with packets
-  parked, a full CBC ring and collector, and in ingress the corrected ECC
-  error, the commit-time uncorrectable error, a write-back error of a
-  command and the refetch fault drop (`make coverage` lists them). Unit
-  tests are not included in the coverage figures.
+  but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
+  hit: a lost SA-fault event and a full CBC collector in both builds, and
+  in ingress two ECC errors of one kind in one cycle and the back editor
+  stalling the GCM tag. Targeted runs (`fault_pileup`, `store_full`,
+  `cbc_full`, `ecc_corr`) did not reach them, and the lost event may be out
+  of reach from the ports. Unit tests are not included in the coverage
+  figures.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
