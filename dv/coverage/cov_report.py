@@ -93,13 +93,14 @@ def main():
     parser.add_argument("--data", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--points", required=True)
+    parser.add_argument("--missed", required=True)
     parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--strict", default="0")
     args = parser.parse_args()
 
     points = read_data(args.data)
     exclusions = read_table(args.exclusions, 4)
     plan = read_table(args.points, 3)
+    allowed = {(build, name): reason for build, name, reason in read_table(args.missed, 3)}
     source = Source()
 
     # Merge the instances and parameter sets of each RTL point
@@ -182,13 +183,13 @@ def main():
               f"{unit_branches[1]:6}/{unit_branches[0]:<6} {percent(unit_branches):5.1f}%")
         for name, pair in (("lines", unit_lines), ("branches", unit_branches)):
             if percent(pair) < args.target:
-                short.append(f"{unit} {name} {percent(pair):.1f}%")
+                short.append(f"{unit} {name} at {percent(pair):.1f}%, below {args.target:.0f}%")
     print(f"{'total':8} {total_lines[1]:6}/{total_lines[0]:<6} {percent(total_lines):5.1f}% "
           f"{total_branches[1]:6}/{total_branches[0]:<6} {percent(total_branches):5.1f}%")
     print(f"coverage: {len(excluded)} points excluded by {len(exclusions)} rules")
     for name, pair in (("lines", total_lines), ("branches", total_branches)):
         if percent(pair) < args.target:
-            short.append(f"total {name} {percent(pair):.1f}%")
+            short.append(f"total {name} at {percent(pair):.1f}%, below {args.target:.0f}%")
 
     # List the files that miss the most lines
     print("coverage: files by missed lines")
@@ -206,10 +207,12 @@ def main():
         if top in BUILDS:
             hits[(BUILDS[top], point.get("o", ""))] += point["count"]
     missed = []
+    planned = set()
     for build, name, description in plan:
         if build not in BUILDS.values():
             fail(f"{args.points}: unknown build {build}")
         key = (build, name)
+        planned.add(key)
         if key not in hits:
             state = "missed (not built)"
         elif hits[key] == 0:
@@ -218,17 +221,27 @@ def main():
             state = f"hit {hits[key]}"
         if state.startswith("missed"):
             missed.append(key)
+            if key in allowed:
+                state += ", listed"
         print(f"  {build:8} {name:24} {state:20} {description}")
-    print(f"coverage: {len(plan) - len(missed)} of {len(plan)} cover points hit")
-    for build, name in missed:
-        short.append(f"cover point {name} ({build}) missed")
+    print(f"coverage: {len(plan) - len(missed)} of {len(plan)} cover points hit, "
+          f"{len([key for key in missed if key in allowed])} missed and listed in {args.missed}")
+
+    # Hold the list of missed points to the points still missed
+    for key in missed:
+        if key not in allowed:
+            short.append(f"cover point {key[1]} ({key[0]}) missed and not listed in {args.missed}")
+    for key in sorted(allowed):
+        if key not in planned:
+            short.append(f"cover point {key[1]} ({key[0]}) in {args.missed} is not in {args.points}")
+        elif key not in missed:
+            short.append(f"cover point {key[1]} ({key[0]}) is hit, remove it from {args.missed}")
 
     for item in short:
-        print(f"coverage: below target: {item}")
-    if short and args.strict == "1":
+        print(f"coverage: FAILED: {item}")
+    if short:
         sys.exit(1)
-    if not short:
-        print(f"coverage: target of {args.target:.0f}% met")
+    print(f"coverage: target of {args.target:.0f}% met, every cover point hit or listed")
 
 
 if __name__ == "__main__":

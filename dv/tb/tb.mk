@@ -6,18 +6,26 @@ TB_OBJ := $(TB_BUILD)/obj
 TB_BIN := $(TB_OBJ)/tb_egress
 TB_LOGS := $(TB_BUILD)/logs
 TB_DUT_F ?= $(EGRESS_F)
-TB_JOBS ?= 2
+TB_JOBS ?= $(shell nproc)
 MODEL_SRCS ?= $(wildcard dv/model/*.cc)
 
-TB_SVA ?= $(wildcard dv/sva/*_sva.sv)
-TB_SRCS := $(TB_SVA) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/sk_tb_pkg.sv $(TB_DIR)/tb_egress.sv
-TB_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh
+# Build the regression with coverage, so that make coverage merges the data
+# of the test runs instead of running them again on a second build
+TB_COV_SV := $(wildcard dv/coverage/*_cov.sv)
+TB_COV_VFLAGS := dv/coverage/coverage.vlt --coverage-line --coverage-user --output-groups 8
 
-# Random initial state needs the unique X options at build time
+TB_SVA ?= $(wildcard dv/sva/*_sva.sv)
+TB_SRCS := $(TB_SVA) $(TB_COV_SV) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/sk_tb_pkg.sv $(TB_DIR)/tb_egress.sv
+TB_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh dv/coverage/coverage.vlt
+
+# Random initial state needs the unique X options at build time. The slow-path
+# code holds the coverage tables and runs once, so it is compiled without
+# optimization to shorten the build.
 TB_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --top-module tb_egress \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	-Irtl/include -I$(TB_DIR) --x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17" -LDFLAGS -lcrypto
+	-CFLAGS "-std=c++17" -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	$(TB_COV_VFLAGS)
 
 # Regression list as test:seed
 TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 dr07:8 dr07_flush:46 \
@@ -38,6 +46,7 @@ SEED ?= 1
 TB_PLUSARGS ?=
 TB_LOG = $(TB_LOGS)/$(TEST)_$(SEED).log
 TB_DUMP = $(TB_LOGS)/$(TEST)_$(SEED).dump
+TB_DAT = $(TB_LOGS)/$(TEST)_$(SEED).dat
 
 TB_ARGS_first_access := +verilator+rand+reset+2
 TB_ARGS_modes = +DUMP=$(TB_DUMP)
@@ -60,29 +69,34 @@ tb-run: $(TB_BIN)
 	@mkdir -p $(TB_LOGS)
 	@echo "tb-run: $(TEST) seed $(SEED)"
 	$(TB_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(TB_ARGS_$(TEST)) \
-		$(TB_PLUSARGS) 2>&1 | tee $(TB_LOG)
+		+verilator+coverage+file+$(TB_DAT) $(TB_PLUSARGS) 2>&1 | tee $(TB_LOG)
 	@grep -q "^$(TEST): [0-9]* passed, 0 failed$$" $(TB_LOG)
 	@if echo " $(TB_ESP_CHECK) " | grep -q " $(TEST) "; then \
 		echo "tb-run: esp_check.py on $(TB_DUMP)"; \
 		$(PY) dv/scripts/esp_check.py $(TB_DUMP); \
 	fi
 
-# One result file per run, so that make -j runs them side by side
+# One result file per run, so that make -j runs them side by side. A run
+# keeps its coverage data only when it passed.
 $(TB_LOGS)/%.result: $(TB_BIN) tb-always
 	@mkdir -p $(TB_LOGS)
 	@run=$*; test=$${run%.*}; seed=$${run##*.}; log=$(TB_LOGS)/$${test}_$${seed}.log; \
-	dump=$(TB_LOGS)/$${test}_$${seed}.dump; \
+	dump=$(TB_LOGS)/$${test}_$${seed}.dump; dat=$(TB_LOGS)/$${test}_$${seed}.dat; \
 	echo "test-top: $$test seed $$seed started"; \
+	rm -f $$dat; start=$$(date +%s); \
 	args="$(filter-out +DUMP=%,$(TB_ARGS_$(firstword $(subst ., ,$*))))"; \
 	if echo " $(TB_ESP_CHECK) " | grep -q " $$test "; then args="$$args +DUMP=$$dump"; fi; \
-	$(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $$args $(TB_PLUSARGS) > $$log 2>&1 || true; \
+	$(TB_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $$args +verilator+coverage+file+$$dat \
+		$(TB_PLUSARGS) > $$log 2>&1 || true; \
 	result=fail; \
 	if grep -q "^$$test: [0-9]* passed, 0 failed$$" $$log; then result=pass; fi; \
 	if [ $$result = pass ] && echo " $(TB_ESP_CHECK) " | grep -q " $$test "; then \
 		$(PY) dv/scripts/esp_check.py $$dump >> $$log 2>&1 || result=fail; \
 	fi; \
+	if [ $$result = fail ]; then rm -f $$dat; fi; \
 	echo $$result > $@; \
-	echo "test-top: $$test seed $$seed $$result, $$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1)"; \
+	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); \
+	echo "test-top: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s, $$summary"; \
 	if [ $$result = fail ]; then tail -20 $$log; fi
 
 test-top: $(foreach run,$(subst :,.,$(TB_RUNS)),$(TB_LOGS)/$(run).result)

@@ -10,13 +10,16 @@ TB_ING_DUT_F ?= $(INGRESS_F)
 # Bind the checkers of the modules that the ingress build contains
 TB_ING_RTL := $(filter %.v %.sv,$(shell cat $(TB_ING_DUT_F) 2>/dev/null))
 TB_ING_SVA ?= $(foreach m,$(basename $(notdir $(TB_ING_RTL))),$(wildcard dv/sva/$(m)_sva.sv))
-TB_ING_SRCS := $(TB_ING_SVA) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/tb_ingress.sv
-TB_ING_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh rtl/include/sk_regs.vh
+TB_ING_SRCS := $(TB_ING_SVA) $(TB_COV_SV) $(TB_DIR)/sk_tb_if.sv $(TB_DIR)/tb_ingress.sv
+TB_ING_HDRS := $(wildcard $(TB_DIR)/*.svh) rtl/include/sk_defs.vh rtl/include/sk_regs.vh \
+	dv/coverage/coverage.vlt
 
+# Build with coverage as in egress. A bind to a module that the build lacks is ignored.
 TB_ING_VFLAGS := --binary --timing --assert -j $(TB_JOBS) --top-module tb_ingress \
 	-Wno-fatal -Wno-lint -Wno-style -Wno-TIMESCALEMOD \
 	-Irtl/include -I$(TB_DIR) --x-assign unique --x-initial unique \
-	-CFLAGS "-O1 -std=c++17" -LDFLAGS -lcrypto
+	-CFLAGS "-std=c++17" -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0" \
+	$(TB_COV_VFLAGS)
 
 # Regression list as test.seed
 TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_checks.8 \
@@ -50,18 +53,27 @@ tb-ing-run: $(TB_ING_BIN)
 	@mkdir -p $(TB_ING_LOGS)
 	@echo "tb-ing-run: $(TEST) seed $(SEED)"
 	$(TB_ING_BIN) +TEST=$(TEST) +SEED=$(SEED) +verilator+seed+$(SEED) $(TB_ING_ARGS_$(TEST)) \
-		$(TB_ING_PLUSARGS) 2>&1 | tee $(TB_ING_LOGS)/$(TEST)_$(SEED).log
+		+verilator+coverage+file+$(TB_ING_LOGS)/$(TEST)_$(SEED).dat $(TB_ING_PLUSARGS) 2>&1 | \
+		tee $(TB_ING_LOGS)/$(TEST)_$(SEED).log
 	@grep -q "^$(TEST): [0-9]* passed, 0 failed$$" $(TB_ING_LOGS)/$(TEST)_$(SEED).log
 
-# One result file per run, so that make -j runs them side by side
+# One result file per run, so that make -j runs them side by side. A run
+# keeps its coverage data only when it passed.
 $(TB_ING_LOGS)/%.result: $(TB_ING_BIN) tb-ing-always
 	@mkdir -p $(TB_ING_LOGS)
 	@test=$(basename $*); seed=$(subst .,,$(suffix $*)); log=$(TB_ING_LOGS)/$${test}_$${seed}.log; \
+	dat=$(TB_ING_LOGS)/$${test}_$${seed}.dat; \
 	echo "test-top-ing: $$test seed $$seed started"; \
+	rm -f $$dat; start=$$(date +%s); \
 	$(TB_ING_BIN) +TEST=$$test +SEED=$$seed +verilator+seed+$$seed $(TB_ING_ARGS_$(basename $*)) \
-		$(TB_ING_PLUSARGS) > $$log 2>&1 || true; \
-	if grep -q "^$$test: [0-9]* passed, 0 failed$$" $$log; then echo pass > $@; else echo fail > $@; fi; \
-	echo "test-top-ing: $$test seed $$seed $$(cat $@), $$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1)"
+		+verilator+coverage+file+$$dat $(TB_ING_PLUSARGS) > $$log 2>&1 || true; \
+	result=fail; \
+	if grep -q "^$$test: [0-9]* passed, 0 failed$$" $$log; then result=pass; fi; \
+	if [ $$result = fail ]; then rm -f $$dat; fi; \
+	echo $$result > $@; \
+	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); \
+	echo "test-top-ing: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s, $$summary"; \
+	if [ $$result = fail ]; then tail -20 $$log; fi
 
 test-top-ing: $(foreach run,$(TB_ING_RUNS),$(TB_ING_LOGS)/$(run).result)
 	@fail=0; known=0; for run in $(TB_ING_RUNS); do \
@@ -71,7 +83,7 @@ test-top-ing: $(foreach run,$(TB_ING_RUNS),$(TB_ING_LOGS)/$(run).result)
 		else \
 			case " $(TB_ING_KNOWN_FAIL) " in \
 				*" $$run "*) known=$$((known + 1)); echo "test-top-ing: $$run failed, listed in TB_ING_KNOWN_FAIL";; \
-				*) fail=$$((fail + 1));; \
+				*) fail=$$((fail + 1)); echo "test-top-ing: $$run FAILED";; \
 			esac; \
 		fi; \
 	done; \
