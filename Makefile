@@ -5,7 +5,6 @@ SHELL := /bin/bash
 .DEFAULT_GOAL := help
 
 BUILD ?= build
-JOBS ?= 4
 PY ?= $(if $(wildcard $(BUILD)/venv/bin/python),$(abspath $(BUILD)/venv/bin/python),python3)
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -17,6 +16,16 @@ BUILDS := egress ingress
 LINT_VLT := rtl/lint/waivers.vlt
 
 UNIT_TESTS :=
+
+# Cache the compiles of Verilator's C++ output, so that the planted-fault
+# copies, which differ in one line, recompile only the files that changed.
+# The copies live under $(BUILD) and inherit these settings.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+endif
 
 -include $(wildcard dv/unit/*/unit.mk)
 -include dv/model/model.mk
@@ -65,7 +74,8 @@ elab:
 	done
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 
-test: test-units $(TOP_TESTS)
+# Start the top-level builds first, because their runs are the longest chain
+test: $(TOP_TESTS) test-units
 	@echo "test: all suites passed"
 
 test-units: $(UNIT_TESTS)
@@ -74,6 +84,16 @@ test-units: $(UNIT_TESTS)
 model:
 	bash model/run.sh $(BUILD)/murphi
 
-# Planted-fault runs
-mutants:
-	MUTANT_VENV=$(abspath $(BUILD))/venv bash scripts/mutants.sh run $(BUILD)/mutants
+# Planted-fault runs, one make job for each row of the table
+MUTANT_OUT := $(BUILD)/mutants
+MUTANT_IDS := $(shell grep -o '^m[0-9]*' dv/mutants/mutants.tsv | grep -E -x '$(or $(MUTANT_ONLY),m[0-9]+)')
+
+.PHONY: mutants-always
+mutants-always:
+
+mutants: $(addprefix $(MUTANT_OUT)/,$(addsuffix .result,$(MUTANT_IDS)))
+	@MUTANT_ONLY='$(MUTANT_ONLY)' bash scripts/mutants.sh summary $(MUTANT_OUT)
+
+# The + hands the job slots to the make that runs in the copy
+$(MUTANT_OUT)/%.result: $(BUILD)/venv/.done mutants-always
+	+@MUTANT_VENV=$(abspath $(BUILD))/venv bash scripts/mutants.sh one $* $(MUTANT_OUT)

@@ -5,6 +5,8 @@
 #   scripts/mutants.sh draw UNIT COUNT TEST FILE...   add COUNT rows for FILEs
 #                                                     (FILE:FIRST-LAST keeps to a line range)
 #   scripts/mutants.sh run [OUTDIR]                   run every row on a copy
+#   scripts/mutants.sh one ID [OUTDIR]                run one row on a copy
+#   scripts/mutants.sh summary [OUTDIR]               total the verdicts of the rows
 set -uo pipefail
 
 table=dv/mutants/mutants.tsv
@@ -94,8 +96,10 @@ draw() {
 run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6 out=$7
   local dir=$out/$id
-  rm -rf "$dir"
+  rm -rf "$dir" "$out/$id.result" "$out/$id.log"
   mkdir -p "$dir"
+  echo "mutants: $id started ($test, $file:$line)"
+  local start=$SECONDS
   cp -r Makefile rtl dv model scripts syn "$dir"/
   [ -d include ] && cp -r include "$dir"/
 
@@ -109,19 +113,24 @@ run_one() {
   current=$(sed -n "${line}p" "$dir/$file")
   if [ "$current" != "$old" ]; then
     echo "mutants: $id line gone ($file:$line)"
-    echo gone > "$dir/result"
+    echo gone > "$out/$id.result"
+    rm -rf "$dir"
     return
   fi
   NEW="$new" LINE="$line" awk 'NR == ENVIRON["LINE"] { print ENVIRON["NEW"]; next } { print }' \
     "$dir/$file" > "$dir/$file.tmp" && mv "$dir/$file.tmp" "$dir/$file"
 
-  # Run the catching test against the copy
-  if timeout 900 make -C "$dir" "$test" BUILD=build > "$dir/log" 2>&1; then
+  # Run the catching test against the copy. The test is a make target with
+  # optional variables, such as tb-run TEST=smoke SEED=1.
+  local words status=0
+  read -r -a words <<< "$test"
+  timeout 2400 make -C "$dir" "${words[@]}" BUILD=build > "$dir/log" 2>&1 || status=$?
+  if [ $status -eq 0 ]; then
     echo survived > "$dir/result"
+  elif [ $status -eq 124 ]; then
+    echo timeout > "$dir/result"
   elif grep -q -E '%Error: Exiting due to|error: .* failed to build|ModuleNotFoundError|No module named' "$dir/log"; then
     echo no-build > "$dir/result"
-  elif [ "$(tail -c 200 "$dir/log" | grep -c 'Terminated')" -gt 0 ]; then
-    echo timeout > "$dir/result"
   else
     echo killed > "$dir/result"
   fi
@@ -133,25 +142,48 @@ run_one() {
       echo equivalent > "$dir/result"
     fi
   fi
-  echo "mutants: $id $(cat "$dir/result") ($test, $file:$line)"
+  echo "mutants: $id $(cat "$dir/result") in $((SECONDS - start)) s ($test, $file:$line)"
+
+  # Keep the verdict and the log, and drop the copy and its build
+  mv "$dir/log" "$out/$id.log"
+  mv "$dir/result" "$out/$id.result"
+  rm -rf "$dir"
+}
+
+rows() {
+  grep '^m[0-9]' "$table" | grep -E "^(${MUTANT_ONLY:-m[0-9]+})\s"
+}
+
+one() {
+  local id=$1 out=${2:-build/mutants}
+  local row
+  mkdir -p "$out"
+  row=$(rows | grep -E "^$id\s") || { echo "mutants: no row $id"; exit 1; }
+  IFS=$'\t' read -r id unit file line class test old new <<< "$row"
+  run_one "$id" "$file" "$line" "$test" "$old" "$new" "$out"
 }
 
 run() {
   local out=${1:-build/mutants}
-  local jobs=${MUTANT_JOBS:-4}
+  local jobs=${MUTANT_JOBS:-$(nproc)}
   mkdir -p "$out"
   [ -f "$table" ] || { echo "mutants: no table"; echo "mutants: 0 passed, 1 failed"; exit 1; }
 
   export -f run_one
-  grep '^m[0-9]' "$table" | grep -E "^(${MUTANT_ONLY:-m[0-9]+})\s" |
+  rows |
     while IFS=$'\t' read -r id unit file line class test old new; do
       printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new" "$out"
     done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _
+  summary "$out"
+}
 
+summary() {
+  local out=${1:-build/mutants}
+  [ -f "$table" ] || { echo "mutants: no table"; echo "mutants: 0 passed, 1 failed"; exit 1; }
   local killed=0 equivalent=0 survived=0 other=0 waived=0
   while IFS=$'\t' read -r id unit file line class test old new; do
     local result
-    result=$(cat "$out/$id/result" 2>/dev/null || echo missing)
+    result=$(cat "$out/$id.result" 2>/dev/null || echo missing)
     case $result in
       killed) killed=$((killed + 1)) ;;
       equivalent) equivalent=$((equivalent + 1)) ;;
@@ -165,7 +197,7 @@ run() {
         fi ;;
       *) other=$((other + 1)); echo "mutants: $id $result" ;;
     esac
-  done < <(grep '^m[0-9]' "$table" | grep -E "^(${MUTANT_ONLY:-m[0-9]+})\s")
+  done < <(rows)
 
   echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived, $other not run to a verdict"
   echo "mutants: $((killed + equivalent + waived)) passed, $((survived + other)) failed"
@@ -175,5 +207,7 @@ run() {
 case ${1:-} in
   draw) shift; draw "$@" ;;
   run) shift; run "$@" ;;
-  *) echo "usage: $0 draw UNIT COUNT TEST FILE... | run [OUTDIR]"; exit 2 ;;
+  one) shift; one "$@" ;;
+  summary) shift; summary "$@" ;;
+  *) echo "usage: $0 draw UNIT COUNT TEST FILE... | run [OUTDIR] | one ID [OUTDIR] | summary [OUTDIR]"; exit 2 ;;
 esac

@@ -81,23 +81,35 @@ registers are specified in `doc/interface.rst`. The unit connections are in
 ## Building and testing
 
 You need Verilator 5.052, slang, Yosys, SymbiYosys with Yices, eqy, a C++
-compiler, the OpenSSL development headers and Python 3. The test command
-is:
+compiler, ccache, the OpenSSL development headers and Python 3. The test
+command is:
 
-    make venv && make -j6 lint test elab coverage formal && MUTANT_JOBS=6 make mutants
+    make venv && make -k -j$(nproc) lint test elab coverage formal mutants
 
 `make venv` installs scapy and cryptography into `build/venv` for the Python
-checks.
+checks. Because every step runs in one make, each top-level testbench is
+built once and its runs serve both `make test` and `make coverage`, and the
+planted-fault copies fill the cores that the other steps leave idle. `-k`
+lets every step finish and report after a failure. When ccache is installed,
+Verilator's C++ compiles are cached in `build/ccache`, so a planted-fault
+copy recompiles only the files that its fault changes.
+
+CI runs `.ci/run` on a fresh clone. It installs the Debian packages, runs
+the test command and ends with a line `ci: N passed, N failed` over its
+seven steps (Verilator lint, slang lint, test, elab, coverage, formal and
+mutants). It exits non-zero when any step fails. CI must finish within 120
+minutes on a machine that may have only 2 cores, and the job counts follow
+`nproc`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers, each with its reason, are in `rtl/lint/waivers.vlt`. |
-| `make test` | Unit tests (including the CBC engine, the CBC pool and the HMAC pad-state unit), the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. |
+| `make test` | Unit tests (including the CBC engine, the CBC pool and the HMAC pad-state unit), the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. The top-level testbenches are built with coverage, and each run keeps its data file. |
 | `make elab` | Yosys elaboration of both builds, rejecting latches, combinational loops and undriven or multiply driven nets. |
-| `make coverage` | Line and branch coverage of the RTL from 40 top-level runs of both builds, per unit and in total against 90%, with the exclusions of `dv/coverage/exclusions.tsv` (each with its reason) and the cover points of `dv/coverage/cover_points.tsv`. A figure below target or a missed cover point is printed, and fails the target only with `COVERAGE_STRICT=1`. |
+| `make coverage` | Line and branch coverage of the RTL from every top-level run of both builds that is not a known failure, per unit and in total against 90%, with the exclusions of `dv/coverage/exclusions.tsv` (each with its reason) and the cover points of `dv/coverage/cover_points.tsv`. It fails on a figure below 90%, on a missed cover point that `dv/coverage/cover_missed.tsv` does not list with its reason, and on a listed point that is hit. |
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes (FIFO order and loss, page ownership, command order, SA table contents and lookups, CBC collector order). |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
-| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
+| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, one make job per row, each on a copy of the RTL against the smallest test that catches it. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
 
 ## Measured results
@@ -242,8 +254,9 @@ Limits of the tests:
   in ingress two ECC errors of one kind in one cycle and the back editor
   stalling the GCM tag. Targeted runs (`fault_pileup`, `store_full`,
   `cbc_full`, `ecc_corr`) did not reach them, and the lost event may be out
-  of reach from the ports. Unit tests are not included in the coverage
-  figures.
+  of reach from the ports. They are listed with their reasons in
+  `dv/coverage/cover_missed.tsv`. Unit tests are not included in the
+  coverage figures.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
