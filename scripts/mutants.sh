@@ -122,9 +122,9 @@ run_one() {
 
   # Run the catching test against the copy. The test is a make target with
   # optional variables, such as tb-run TEST=smoke SEED=1.
-  local words status=0
+  local words status=0 TIMEFORMAT='%0U s user and %0S s system CPU'
   read -r -a words <<< "$test"
-  timeout 2400 make -C "$dir" "${words[@]}" BUILD=build > "$dir/log" 2>&1 || status=$?
+  { time timeout 2400 make -C "$dir" "${words[@]}" BUILD=build > "$dir/log" 2>&1; } 2> "$dir/cpu" || status=$?
   if [ $status -eq 0 ]; then
     echo survived > "$dir/result"
   elif [ $status -eq 124 ]; then
@@ -142,7 +142,7 @@ run_one() {
       echo equivalent > "$dir/result"
     fi
   fi
-  echo "mutants: $id $(cat "$dir/result") in $((SECONDS - start)) s ($test, $file:$line)"
+  echo "mutants: $id $(cat "$dir/result") in $((SECONDS - start)) s, test $(cat "$dir/cpu") ($test, $file:$line)"
 
   # Keep the verdict and the log, and drop the copy and its build
   mv "$dir/log" "$out/$id.log"

@@ -61,9 +61,9 @@ tb-build: $(TB_BIN)
 $(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(MODEL_SRCS) $(filter %.v %.sv,$(shell cat $(TB_DUT_F) 2>/dev/null))
 	@echo "tb-build: verilator on tb_egress"
 	mkdir -p $(TB_OBJ)
-	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -o tb_egress -f $(TB_DUT_F) $(TB_SRCS) \
-		$(abspath $(MODEL_SRCS)) > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }
-	@echo "tb-build: done"
+	@TIMEFORMAT="tb-build: tb_egress built in %0R s, %0U s user and %0S s system CPU"; \
+	time { $(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -o tb_egress -f $(TB_DUT_F) $(TB_SRCS) \
+		$(abspath $(MODEL_SRCS)) > $(TB_BUILD)/build.log 2>&1 || { tail -40 $(TB_BUILD)/build.log; exit 1; }; }
 
 tb-run: $(TB_BIN)
 	@mkdir -p $(TB_LOGS)
@@ -95,8 +95,8 @@ $(TB_LOGS)/%.result: $(TB_BIN) tb-always
 	fi; \
 	if [ $$result = fail ]; then rm -f $$dat; fi; \
 	echo $$result > $@; \
-	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); \
-	echo "test-top: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s, $$summary"; \
+	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); cpu=$$(grep -o 'cpu [0-9.]* s' $$log | tail -1); \
+	echo "test-top: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s ($$cpu), $$summary"; \
 	if [ $$result = fail ]; then tail -20 $$log; fi
 
 test-top: $(foreach run,$(subst :,.,$(TB_RUNS)),$(TB_LOGS)/$(run).result)

@@ -43,10 +43,10 @@ $(TB_ING_BIN): $(TB_ING_SRCS) $(TB_ING_HDRS) $(MODEL_SRCS) $(MODEL_HDRS) $(TB_IN
 	@test -f $(TB_ING_DUT_F) || { echo "tb-ing-build: $(TB_ING_DUT_F) does not exist"; exit 1; }
 	@echo "tb-ing-build: verilator on tb_ingress"
 	mkdir -p $(TB_ING_OBJ)
-	$(VERILATOR) $(TB_ING_VFLAGS) --Mdir $(TB_ING_OBJ) -o tb_ingress -f $(TB_ING_DUT_F) \
+	@TIMEFORMAT="tb-ing-build: tb_ingress built in %0R s, %0U s user and %0S s system CPU"; \
+	time { $(VERILATOR) $(TB_ING_VFLAGS) --Mdir $(TB_ING_OBJ) -o tb_ingress -f $(TB_ING_DUT_F) \
 		$(TB_ING_SRCS) $(abspath $(MODEL_SRCS)) > $(TB_ING_BUILD)/build.log 2>&1 || \
-		{ tail -40 $(TB_ING_BUILD)/build.log; exit 1; }
-	@echo "tb-ing-build: done"
+		{ tail -40 $(TB_ING_BUILD)/build.log; exit 1; }; }
 
 # Single run: make tb-ing-run TEST=<name> SEED=<n> [TB_ING_PLUSARGS=...]
 tb-ing-run: $(TB_ING_BIN)
@@ -71,8 +71,8 @@ $(TB_ING_LOGS)/%.result: $(TB_ING_BIN) tb-ing-always
 	if grep -q "^$$test: [0-9]* passed, 0 failed$$" $$log; then result=pass; fi; \
 	if [ $$result = fail ]; then rm -f $$dat; fi; \
 	echo $$result > $@; \
-	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); \
-	echo "test-top-ing: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s, $$summary"; \
+	summary=$$(grep -E "^$$test: [0-9]+ passed" $$log | tail -1); cpu=$$(grep -o 'cpu [0-9.]* s' $$log | tail -1); \
+	echo "test-top-ing: $$test seed $$seed $$result in $$(( $$(date +%s) - start )) s ($$cpu), $$summary"; \
 	if [ $$result = fail ]; then tail -20 $$log; fi
 
 test-top-ing: $(foreach run,$(TB_ING_RUNS),$(TB_ING_LOGS)/$(run).result)
