@@ -20,6 +20,7 @@ rtl/cbh/sk_cbh_coll.v
 rtl/cbh/sk_cbh_dist.v
 rtl/cbh/sk_cbh_eng.v
 rtl/cbh/sk_cbh_eng_aes.v
+rtl/cbh/sk_cbh_eng_key.v
 rtl/cbh/sk_cbh_eng_sha.v
 rtl/cbh/sk_cbh_ring.v
 rtl/evt/sk_evt.v

@@ -1,36 +1,36 @@
 // CBC/HMAC engine checker
 
 module sk_cbh_eng_sva (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          job_valid,
-    input logic          eng_job_ready,
-    input logic [1919:0] job_rk,
-    input logic [   9:0] job_blocks,
-    input logic [   7:0] job_tag,
-    input logic          in_valid,
-    input logic          eng_in_ready,
-    input logic [ 255:0] in_data,
-    input logic          eng_out_valid,
-    input logic          out_ready,
-    input logic [ 255:0] eng_out_data,
-    input logic          eng_done_valid,
-    input logic          done_ready,
-    input logic [   7:0] eng_done_tag,
-    input logic [ 127:0] eng_done_iv,
-    input logic [ 127:0] eng_done_icv,
-    input logic          eng_done_icv_ok,
-    input logic [   4:0] ring_used,
-    input logic [   1:0] slot_valid,
-    input logic          fin,
-    input logic [   9:0] fin_count
+    input logic         clk,
+    input logic         rst_n,
+    input logic         job_valid,
+    input logic         eng_job_ready,
+    input logic [255:0] job_rk_pair,
+    input logic [  9:0] job_blocks,
+    input logic [  7:0] job_tag,
+    input logic         in_valid,
+    input logic         eng_in_ready,
+    input logic [255:0] in_data,
+    input logic         eng_out_valid,
+    input logic         out_ready,
+    input logic [255:0] eng_out_data,
+    input logic         eng_done_valid,
+    input logic         done_ready,
+    input logic [  7:0] eng_done_tag,
+    input logic [127:0] eng_done_iv,
+    input logic [127:0] eng_done_icv,
+    input logic         eng_done_icv_ok,
+    input logic [  4:0] ring_used,
+    input logic [  1:0] slot_valid,
+    input logic         fin,
+    input logic [  9:0] fin_count
 );
 
   // Check the job and text inputs are held
   a_job_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid && !eng_job_ready |=> job_valid && $stable(
-      {job_rk, job_blocks, job_tag}
+      {job_rk_pair, job_blocks, job_tag}
   ));
 
   a_job_blocks :
@@ -85,7 +85,7 @@ bind sk_cbh_eng sk_cbh_eng_sva u_sk_cbh_eng_sva (
     .rst_n          (rst_n),
     .job_valid      (job_valid),
     .eng_job_ready  (eng_job_ready),
-    .job_rk         (job_rk),
+    .job_rk_pair    (job_rk_pair),
     .job_blocks     (job_blocks),
     .job_tag        (job_tag),
     .in_valid       (in_valid),

@@ -9,7 +9,7 @@ module sk_cbh_dist #(
     input  wire              active,
     input  wire              sac_kj_valid,
     output wire              cbh_kj_ready,
-    input  wire [    1919:0] job_rk,
+    input  wire [     255:0] job_rk_pair,
     input  wire              job_key256,
     input  wire [     511:0] job_hk,
     input  wire [      31:0] job_spi,
@@ -39,7 +39,7 @@ module sk_cbh_dist #(
     input  wire [       2:0] coll_done_engine,
     output reg  [       7:0] dist_job_valid,
     input  wire [       7:0] eng_job_ready,
-    output wire [    1919:0] dist_job_rk,
+    output wire [     255:0] dist_job_rk_pair,
     output wire              dist_job_key256,
     output wire [     255:0] dist_job_ipad,
     output wire [     255:0] dist_job_opad,
@@ -69,7 +69,7 @@ module sk_cbh_dist #(
 
   // Key job register
   reg                                kj_valid_q;
-  reg     [         SK_CBH_RK_W-1:0] kj_rk_q;
+  reg     [    SK_CBH_RK_PAIR_W-1:0] kj_rk_pair_q;
   reg                                kj_key256_q;
   reg     [                   511:0] kj_hk_q;
   reg     [                    31:0] kj_spi_q;
@@ -139,15 +139,15 @@ module sk_cbh_dist #(
 
   always @(posedge clk) begin
     if (kj_fire) begin
-      kj_rk_q     <= job_rk;
-      kj_key256_q <= job_key256;
-      kj_hk_q     <= job_hk;
-      kj_spi_q    <= job_spi;
-      kj_seq_q    <= job_seq;
-      kj_esn_q    <= job_esn;
-      kj_iv_q     <= job_iv;
-      kj_blocks_q <= job_text_len[13:4];
-      kj_beats_q  <= text_beats;
+      kj_rk_pair_q <= job_rk_pair;
+      kj_key256_q  <= job_key256;
+      kj_hk_q      <= job_hk;
+      kj_spi_q     <= job_spi;
+      kj_seq_q     <= job_seq;
+      kj_esn_q     <= job_esn;
+      kj_iv_q      <= job_iv;
+      kj_blocks_q  <= job_text_len[13:4];
+      kj_beats_q   <= text_beats;
     end
   end
 
@@ -319,7 +319,7 @@ module sk_cbh_dist #(
   end
 
   // Broadcast the job register to every engine
-  assign dist_job_rk = kj_rk_q;
+  assign dist_job_rk_pair = kj_rk_pair_q;
   assign dist_job_key256 = kj_key256_q;
   assign dist_job_ipad = kj_hk_q[255:0];
   assign dist_job_opad = kj_hk_q[511:256];

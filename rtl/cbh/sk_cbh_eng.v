@@ -3,35 +3,35 @@
 module sk_cbh_eng #(
     parameter DIRECTION = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          job_valid,
-    output wire          eng_job_ready,
-    input  wire [1919:0] job_rk,
-    input  wire          job_key256,
-    input  wire [ 255:0] job_ipad,
-    input  wire [ 255:0] job_opad,
-    input  wire [  31:0] job_spi,
-    input  wire [  63:0] job_seq,
-    input  wire          job_esn,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         job_valid,
+    output wire         eng_job_ready,
+    input  wire [255:0] job_rk_pair,
+    input  wire         job_key256,
+    input  wire [255:0] job_ipad,
+    input  wire [255:0] job_opad,
+    input  wire [ 31:0] job_spi,
+    input  wire [ 63:0] job_seq,
+    input  wire         job_esn,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 127:0] job_iv,
-    input  wire [ 127:0] job_icv,
+    input  wire [127:0] job_iv,
+    input  wire [127:0] job_icv,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   9:0] job_blocks,
-    input  wire [   7:0] job_tag,
-    input  wire          in_valid,
-    output wire          eng_in_ready,
-    input  wire [ 255:0] in_data,
-    output wire          eng_out_valid,
-    input  wire          out_ready,
-    output wire [ 255:0] eng_out_data,
-    output wire          eng_done_valid,
-    input  wire          done_ready,
-    output wire [   7:0] eng_done_tag,
-    output wire [ 127:0] eng_done_iv,
-    output wire [ 127:0] eng_done_icv,
-    output wire          eng_done_icv_ok
+    input  wire [  9:0] job_blocks,
+    input  wire [  7:0] job_tag,
+    input  wire         in_valid,
+    output wire         eng_in_ready,
+    input  wire [255:0] in_data,
+    output wire         eng_out_valid,
+    input  wire         out_ready,
+    output wire [255:0] eng_out_data,
+    output wire         eng_done_valid,
+    input  wire         done_ready,
+    output wire [  7:0] eng_done_tag,
+    output wire [127:0] eng_done_iv,
+    output wire [127:0] eng_done_icv,
+    output wire         eng_done_icv_ok
 );
 
   `include "sk_cbh_eng_defs.vh"
@@ -50,7 +50,7 @@ module sk_cbh_eng #(
 
   localparam BLOCK_W = SK_CBH_BLOCK_W;
   localparam BEAT_W = SK_CBH_BEAT_W;
-  localparam RK_W = SK_CBH_RK_W;
+  localparam PAIR_W = SK_CBH_RK_PAIR_W;
   localparam PAD_W = SK_CBH_PAD_W;
   localparam BLOCKS_W = SK_CBH_BLOCKS_W;
   localparam TAG_W = SK_CBH_TAG_W;
@@ -83,7 +83,7 @@ module sk_cbh_eng #(
   reg  [               1:0] fin_done;
   reg  [               1:0] slot_key256;
   reg  [               1:0] slot_icv_ok;
-  reg  [        2*RK_W-1:0] slot_rk_bits;
+  reg  [      2*PAIR_W-1:0] slot_rk_pair;
   reg  [       2*PAD_W-1:0] slot_ipad;
   reg  [       2*PAD_W-1:0] slot_opad;
   reg  [              63:0] slot_spi;
@@ -178,7 +178,7 @@ module sk_cbh_eng #(
   always @(posedge clk) begin
     if (accept) begin
       slot_key256[accept_slot] <= job_key256;
-      slot_rk_bits[RK_W*accept_slot+:RK_W] <= job_rk;
+      slot_rk_pair[PAIR_W*accept_slot+:PAIR_W] <= job_rk_pair;
       slot_ipad[PAD_W*accept_slot+:PAD_W] <= job_ipad;
       slot_opad[PAD_W*accept_slot+:PAD_W] <= job_opad;
       slot_spi[32*accept_slot+:32] <= job_spi;
@@ -292,7 +292,7 @@ module sk_cbh_eng #(
       .rst_n        (rst_n),
       .slot_accept  (slot_accept),
       .slot_valid   (slot_valid),
-      .slot_rk      (slot_rk_bits),
+      .slot_rk_pair (slot_rk_pair),
       .slot_key256  (slot_key256),
       .slot_blocks  (slot_blocks),
       .slot_spi     (slot_spi),

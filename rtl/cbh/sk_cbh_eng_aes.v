@@ -3,38 +3,39 @@
 module sk_cbh_eng_aes #(
     parameter DIRECTION = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [   1:0] slot_accept,
-    input  wire [   1:0] slot_valid,
-    input  wire [3839:0] slot_rk,
-    input  wire [   1:0] slot_key256,
-    input  wire [  19:0] slot_blocks,
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire [  1:0] slot_accept,
+    input  wire [  1:0] slot_valid,
+    input  wire [511:0] slot_rk_pair,
+    input  wire [  1:0] slot_key256,
+    input  wire [ 19:0] slot_blocks,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [  63:0] slot_spi,
-    input  wire [ 127:0] slot_seq,
-    input  wire [ 255:0] slot_iv,
+    input  wire [ 63:0] slot_spi,
+    input  wire [127:0] slot_seq,
+    input  wire [255:0] slot_iv,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   4:0] wr_ptr,
-    output wire [   3:0] ring_rd_index,
-    input  wire [ 127:0] ring_rd_data,
-    output wire          ring_wr_valid,
-    output wire [   3:0] ring_wr_index,
-    output wire [ 127:0] ring_wr_data,
-    output wire          fin,
-    output wire          iv_valid,
-    output wire          iv_slot,
-    output wire [ 127:0] iv_data,
-    output wire          res_valid,
-    input  wire          res_ready,
-    output wire [ 127:0] res_data,
-    output wire          res_last
+    input  wire [  4:0] wr_ptr,
+    output wire [  3:0] ring_rd_index,
+    input  wire [127:0] ring_rd_data,
+    output wire         ring_wr_valid,
+    output wire [  3:0] ring_wr_index,
+    output wire [127:0] ring_wr_data,
+    output wire         fin,
+    output wire         iv_valid,
+    output wire         iv_slot,
+    output wire [127:0] iv_data,
+    output wire         res_valid,
+    input  wire         res_ready,
+    output wire [127:0] res_data,
+    output wire         res_last
 );
 
   `include "sk_cbh_eng_defs.vh"
   `include "sk_aes_func.vh"
 
   localparam BLOCK_W = SK_CBH_BLOCK_W;
+  localparam PAIR_W = SK_CBH_RK_PAIR_W;
   localparam ROUND_W = SK_CBH_ROUND_W;
   localparam BLOCKS_W = SK_CBH_BLOCKS_W;
   localparam PTR_W = SK_CBH_RING_PTR_W;
@@ -48,6 +49,7 @@ module sk_cbh_eng_aes #(
 
   wire [BLOCKS_W-1:0] job_blocks = slot_blocks[BLOCKS_W*job_slot+:BLOCKS_W];
   wire                job_key256 = slot_key256[job_slot];
+  wire [  PAIR_W-1:0] job_pair = slot_rk_pair[PAIR_W*job_slot+:PAIR_W];
   wire                job_here = slot_valid[job_slot] & ~job_done[job_slot];
   wire                entry_here = wr_ptr != ring_ptr;
   wire                job_end = job_index == job_blocks;
@@ -61,7 +63,7 @@ module sk_cbh_eng_aes #(
   reg                 block_iv;
   reg  [ INDEX_W-1:0] block_entry;
   reg  [ BLOCK_W-1:0] state_q;
-  reg  [ BLOCK_W-1:0] key_q;
+  reg  [  PAIR_W-1:0] pair_q;
 
   wire [ ROUND_W-1:0] block_rounds = block_key256 ? SK_CBH_ROUNDS_256 : SK_CBH_ROUNDS_128;
   wire                block_done = block_busy & (block_round == block_rounds);
@@ -82,27 +84,6 @@ module sk_cbh_eng_aes #(
     assign iv_step = job_here & entry_here & (job_index == {BLOCKS_W{1'b0}});
     assign load = engine_free & job_here & entry_here & (job_index != {BLOCKS_W{1'b0}});
   end
-
-  // Select a round key, counting down in ingress
-  function [BLOCK_W-1:0] round_key;
-    input slot;
-    input key256;
-    input [ROUND_W-1:0] round;
-    reg [ROUND_W-1:0] index;
-    begin
-      if (DIRECTION == 0) begin
-        index = round;
-      end else begin
-        index = (key256 ? SK_CBH_ROUNDS_256 : SK_CBH_ROUNDS_128) - round;
-      end
-
-      // Clamp the index past the final round, where the key is never used
-      if (index > SK_CBH_ROUNDS_256) begin
-        index = SK_CBH_ROUNDS_256;
-      end
-      round_key = slot_rk[SK_CBH_RK_W*slot+BLOCK_W*index+:BLOCK_W];
-    end
-  endfunction
 
   // Step the job position
   always @(posedge clk or negedge rst_n) begin
@@ -152,10 +133,23 @@ module sk_cbh_eng_aes #(
     end
   end
 
+  // Expand the round keys beside the rounds. The step taken in the last
+  // round yields a key that is never used.
+  wire [BLOCK_W-1:0] next_key;
+
+  sk_cbh_eng_key #(
+      .DIRECTION(DIRECTION)
+  ) u_key (
+      .key_pair(pair_q),
+      .key256  (block_key256),
+      .round   (block_round),
+      .next_key(next_key)
+  );
+
   // Round datapath
   wire [BLOCK_W-1:0] round_out;
   wire [BLOCK_W-1:0] load_value;
-  wire [BLOCK_W-1:0] first_key = round_key(job_slot, job_key256, {ROUND_W{1'b0}});
+  wire [BLOCK_W-1:0] first_key;
 
   // Add the first key, then run one round a cycle
   always @(posedge clk) begin
@@ -175,18 +169,20 @@ module sk_cbh_eng_aes #(
     assign load_value = job_index == {BLOCKS_W{1'b0}} ? {job_seq, job_spi, 32'h00000000} :
         ring_rd_data ^ state_q;
 
-    // Fetch the key of the next round
+    assign first_key = job_pair[BLOCK_W-1:0];
+
+    // Shift the next round key in from the top
     always @(posedge clk) begin
       if (load) begin
-        key_q <= round_key(job_slot, job_key256, 4'd1);
+        pair_q <= job_pair;
       end else if (step) begin
-        key_q <= round_key(block_slot, block_key256, block_round + 4'd2);
+        pair_q <= {next_key, pair_q[PAIR_W-1:BLOCK_W]};
       end
     end
 
     sk_aes_round u_round (
         .state_in   (state_q),
-        .key        (key_q),
+        .key        (pair_q[PAIR_W-1:BLOCK_W]),
         .final_round(final_round),
         .state_out  (round_out)
     );
@@ -197,10 +193,12 @@ module sk_cbh_eng_aes #(
   end else begin : gen_ingress
     reg  [BLOCK_W-1:0] cipher_q;
     reg  [BLOCK_W-1:0] prev_q;
+    reg  [BLOCK_W-1:0] key_q;
     wire [ROUND_W-1:0] next_round = block_round + 4'd2;
     wire [BLOCK_W-1:0] chain_mask = next_round == block_rounds ? prev_q : {BLOCK_W{1'b0}};
 
     assign load_value = ring_rd_data;
+    assign first_key  = job_pair[PAIR_W-1:BLOCK_W];
 
     // Keep the ciphertext of the block before
     always @(posedge clk) begin
@@ -212,14 +210,16 @@ module sk_cbh_eng_aes #(
       end
     end
 
-    // Fetch the key of the next round
+    // Shift the next round key in from the bottom
     // The final round key carries the chaining XOR, so the plaintext leaves
     // the round register with no extra gate level.
     always @(posedge clk) begin
       if (load) begin
-        key_q <= round_key(job_slot, job_key256, 4'd1);
+        pair_q <= job_pair;
+        key_q  <= job_pair[BLOCK_W-1:0];
       end else if (step) begin
-        key_q <= round_key(block_slot, block_key256, next_round) ^ chain_mask;
+        pair_q <= {pair_q[BLOCK_W-1:0], next_key};
+        key_q  <= next_key ^ chain_mask;
       end
     end
 

@@ -18,7 +18,7 @@ localparam SK_CBH_BEATS_W = 9;
 localparam SK_CBH_TAG_W = 8;
 
 // Engine job fields
-localparam SK_CBH_RK_W = 1920;
+localparam SK_CBH_RK_PAIR_W = 256;
 localparam SK_CBH_PAD_W = 256;
 localparam SK_CBH_BLOCK_W = 128;
 
@@ -39,6 +39,12 @@ localparam SK_CBH_DSC_LKEEP_LSB = SK_CBH_DSC_CKEEP_LSB + 32;
 localparam SK_CBH_DSC_KIND_LSB = SK_CBH_DSC_LKEEP_LSB + 32;
 localparam SK_CBH_DSC_TAG_LSB = SK_CBH_DSC_KIND_LSB + 2;
 localparam SK_CBH_DSC_W = SK_CBH_DSC_TAG_LSB + SK_CBH_TAG_W;
+
+// Round-key pair cut from the 1,920-bit schedule: round keys 0 and 1 for
+// the cipher, and 9 and 10 or 13 and 14 for the inverse cipher
+localparam SK_CBH_RK_FIRST_LSB = 0;
+localparam SK_CBH_RK_LAST_128_LSB = 1152;
+localparam SK_CBH_RK_LAST_256_LSB = 1664;
 
 // Collector read sideband: keep, last, clear, kind
 localparam SK_CBH_SIDE_W = 32 + 1 + 1 + 2;

@@ -2,7 +2,7 @@
 
 localparam SK_CBH_BLOCK_W = 128;
 localparam SK_CBH_BEAT_W = 256;
-localparam SK_CBH_RK_W = 1920;
+localparam SK_CBH_RK_PAIR_W = 256;
 localparam SK_CBH_PAD_W = 256;
 localparam SK_CBH_BLOCKS_W = 10;
 localparam SK_CBH_TAG_W = 8;

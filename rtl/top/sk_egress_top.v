@@ -75,6 +75,7 @@ module sk_egress_top (
 );
 
   `include "sk_defs.vh"
+  `include "sk_cbh_defs.vh"
 
   localparam DIRECTION = 0;
 
@@ -535,6 +536,9 @@ module sk_egress_top (
       .gcm_tag_ok   (gcm_tag_ok)
   );
 
+  // Start the cipher of the pool from round keys 0 and 1
+  wire [SK_CBH_RK_PAIR_W-1:0] cbh_rk_pair = job_rk[SK_CBH_RK_FIRST_LSB+:SK_CBH_RK_PAIR_W];
+
   sk_cbh #(
       .DIRECTION(DIRECTION)
   ) u_cbh (
@@ -542,7 +546,7 @@ module sk_egress_top (
       .rst_n         (rst_n_sync),
       .sac_kj_valid  (pool_kj_valid),
       .cbh_kj_ready  (cbh_kj_ready),
-      .job_rk        (job_rk),
+      .job_rk_pair   (cbh_rk_pair),
       .job_key256    (job_key256),
       .job_hk        (job_hk),
       .job_spi       (job_spi),

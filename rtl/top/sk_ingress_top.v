@@ -75,6 +75,7 @@ module sk_ingress_top (
 );
 
   `include "sk_defs.vh"
+  `include "sk_cbh_defs.vh"
 
   localparam DIRECTION = 1;
 
@@ -650,6 +651,11 @@ module sk_ingress_top (
       .gcm_tag_ok   (gcm_tag_ok)
   );
 
+  // Start the inverse cipher of the pool from the last two round keys
+  wire [SK_CBH_RK_PAIR_W-1:0] cbh_rk_pair = job_key256 ?
+      job_rk[SK_CBH_RK_LAST_256_LSB+:SK_CBH_RK_PAIR_W] :
+      job_rk[SK_CBH_RK_LAST_128_LSB+:SK_CBH_RK_PAIR_W];
+
   sk_cbh #(
       .DIRECTION(DIRECTION)
   ) u_cbh (
@@ -657,7 +663,7 @@ module sk_ingress_top (
       .rst_n         (rst_n_sync),
       .sac_kj_valid  (cbh_kj_valid),
       .cbh_kj_ready  (cbh_kj_ready),
-      .job_rk        (job_rk),
+      .job_rk_pair   (cbh_rk_pair),
       .job_key256    (job_key256),
       .job_hk        (job_hk),
       .job_spi       (job_spi),

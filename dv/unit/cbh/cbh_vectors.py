@@ -70,7 +70,7 @@ SBOX = sbox_table()
 
 
 def round_keys(key):
-    """AES key expansion (FIPS 197 section 5.2) packed as the round-key bus."""
+    """AES key expansion (FIPS 197 section 5.2), round key r in bits 128r up."""
     nk = len(key) // 4
     rounds = nk + 6
     words = [list(key[4 * i:4 * i + 4]) for i in range(nk)]
@@ -88,6 +88,12 @@ def round_keys(key):
         block = bytes(sum(words[4 * r:4 * r + 4], []))
         bus |= int.from_bytes(block, "big") << (128 * r)
     return bus
+
+
+def key_pair(key, direction):
+    """Round keys 0 and 1 for the cipher, the last two for the inverse cipher."""
+    first = 0 if direction == 0 else len(key) // 4 + 5
+    return (round_keys(key) >> (128 * first)) & ((1 << 256) - 1)
 
 
 def beat_hex(data):
@@ -128,7 +134,7 @@ def make_packet(rng, direction, blocks, key256, esn, clear, forged, full_keep):
     lines = [
         "P %d %d %d %d %08x %016x %d %d" % (key256, esn, clear, blocks, spi, seq, int(direction != 0 and forged),
                                             full_keep),
-        "%0480x" % round_keys(key),
+        "%064x" % key_pair(key, direction),
         "%064x%064x" % (pad_state(hkey, 0x5C), pad_state(hkey, 0x36)),
         iv.hex(),
         icv.hex(),

@@ -22,7 +22,7 @@ module tb_cbh #(
     bit [63:0] seq;
     bit forged;
     bit full_keep;
-    bit [1919:0] rk;
+    bit [255:0] rk_pair;
     bit [511:0] hk;
     bit [127:0] iv;
     bit [127:0] icv;
@@ -50,7 +50,7 @@ module tb_cbh #(
 
   logic sac_kj_valid = 1'b0;
   logic cbh_kj_ready;
-  logic [1919:0] job_rk = '0;
+  logic [255:0] job_rk_pair = '0;
   logic job_key256 = 1'b0;
   logic [511:0] job_hk = '0;
   logic [31:0] job_spi = '0;
@@ -115,7 +115,7 @@ module tb_cbh #(
       .rst_n         (rst_n),
       .sac_kj_valid  (sac_kj_valid),
       .cbh_kj_ready  (cbh_kj_ready),
-      .job_rk        (job_rk),
+      .job_rk_pair   (job_rk_pair),
       .job_key256    (job_key256),
       .job_hk        (job_hk),
       .job_spi       (job_spi),
@@ -201,7 +201,7 @@ module tb_cbh #(
       it.clear = 1'(clear);
       it.forged = 1'(forged);
       it.full_keep = 1'(full_keep);
-      code = $fscanf(fd, "%h", it.rk);
+      code = $fscanf(fd, "%h", it.rk_pair);
       code = $fscanf(fd, "%h", it.hk);
       code = $fscanf(fd, "%h", it.iv);
       code = $fscanf(fd, "%h", it.icv);
@@ -235,7 +235,7 @@ module tb_cbh #(
         @(posedge clk);
       end
       sac_kj_valid <= 1'b1;
-      job_rk <= items[i].rk;
+      job_rk_pair <= items[i].rk_pair;
       job_key256 <= items[i].key256;
       job_hk <= items[i].hk;
       job_spi <= items[i].spi;

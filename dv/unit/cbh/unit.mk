@@ -16,10 +16,13 @@ CBH_POOL_RTL := \
 	rtl/cbh/sk_cbh.v
 
 CBH_ENGINE_RTL := \
+	rtl/common/sk_aes_sbox.v \
+	rtl/common/sk_aes_key_step.v \
 	rtl/common/sk_aes_round.v \
 	rtl/common/sk_aes_inv_round.v \
 	rtl/common/sk_sha256_round.v \
 	rtl/cbh/sk_cbh_eng_aes.v \
+	rtl/cbh/sk_cbh_eng_key.v \
 	rtl/cbh/sk_cbh_eng_sha.v \
 	rtl/cbh/sk_cbh_eng.v
 

@@ -130,8 +130,10 @@ def make_job(rng, direction, blocks, key256, esn, forged, tag, phase):
     auth_key = rng.randbytes(32)
     spi = rng.getrandbits(32)
     seq = rng.getrandbits(64) if esn else rng.getrandbits(32)
-    round_keys = expand_key(key) + [bytes(16)] * (4 if not key256 else 0)
-    rk_hex = "".join(rk.hex() for rk in reversed(round_keys))
+    # The job carries round keys 0 and 1, or the last two for the inverse cipher
+    round_keys = expand_key(key)
+    pair = round_keys[:2] if direction == 0 else round_keys[-2:]
+    pair_hex = "".join(rk.hex() for rk in reversed(pair))
 
     if direction == 0:
         nonce = struct.pack(">QI", seq, spi) + bytes(4)
@@ -158,7 +160,7 @@ def make_job(rng, direction, blocks, key256, esn, forged, tag, phase):
 
     lines = [
         f"job {phase:x} {int(key256):x} {int(esn):x} {blocks:x} {tag:02x} {spi:08x} {seq:016x}",
-        rk_hex,
+        pair_hex,
         words_hex(pad_state(auth_key, 0x36)) + " " + words_hex(pad_state(auth_key, 0x5C)),
         f"{stream_hex(iv)} {stream_hex(received)} {stream_hex(icv)} {icv_ok:x}",
     ]

@@ -11,10 +11,13 @@ UNIT_TESTS += test-cbheng
 .PHONY: test-cbheng test-cbheng-sha lint-cbheng
 
 CBHENG_RTL := \
+	rtl/common/sk_aes_sbox.v \
+	rtl/common/sk_aes_key_step.v \
 	rtl/common/sk_aes_round.v \
 	rtl/common/sk_aes_inv_round.v \
 	rtl/common/sk_sha256_round.v \
 	rtl/cbh/sk_cbh_eng_aes.v \
+	rtl/cbh/sk_cbh_eng_key.v \
 	rtl/cbh/sk_cbh_eng_sha.v \
 	rtl/cbh/sk_cbh_eng.v
 CBHENG_INCLUDES := \
