@@ -6,9 +6,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 // The synchronizer output drives asynchronous reset pins by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sk_rst_sync.v" -match "*"
 
-// The AES-256 key step reads only the last word of the previous round key
-lint_off -rule UNUSEDSIGNAL -file "*rtl/include/sk_aes_func.vh" -match "*last_key*"
-
 // Register outputs used only by the ingress build or by later statistics
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*evt_cmd_arg*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/sk_egress_top.v" -match "*buf_free_pages*"

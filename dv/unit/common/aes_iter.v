@@ -12,7 +12,7 @@ module aes_iter (
     output reg  [127:0] recovered
 );
 
-  `include "sk_aes_func.vh"
+  `include "sk_aes_ref.vh"
 
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_EXPAND = 2'd1;

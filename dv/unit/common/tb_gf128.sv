@@ -2,7 +2,7 @@
 
 module tb_gf128;
 
-  `include "sk_aes_func.vh"
+  `include "sk_aes_ref.vh"
 
   // GCM specification test case 2
   localparam logic [127:0] HASH_KEY = 128'h66e94bd4ef8a2c3b884cfa59ca342b2e;

@@ -6,7 +6,7 @@ LIB_COMMON_TESTS := secded aes aes_round gf128 gf128_mul fifo bank_ram ram_1r1w 
 # SYNCASYNCNET is waived because the bound checkers sample rst_n in
 # disable iff while the RTL uses it as an asynchronous reset.
 LIB_VERILATOR    := verilator --binary --timing --assert -Wall -Wno-SYNCASYNCNET -j 2 \
-                    -Irtl/include -Irtl/common -I$(LIB_COMMON_DIR)
+                    -Irtl/include -Idv/include -Irtl/common -I$(LIB_COMMON_DIR)
 
 LIB_COMMON_SRC_secded   := rtl/common/sk_secded_enc.v rtl/common/sk_secded_dec.v
 LIB_COMMON_SRC_aes      := $(LIB_COMMON_DIR)/aes_iter.v
