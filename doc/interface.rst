@@ -1178,7 +1178,10 @@ When the queue is full, a new event is lost, ``EVT_LOST`` counts it and
 ``IRQ_STATUS.OVERFLOW`` is set, one cycle after the loss. The SA cache
 holds fault events in a short queue of its own before they reach this one,
 and a fault event lost there is counted and flagged in the same way. A loss
-in the same cycle as a clear of ``EVT_LOST`` or ``OVERFLOW`` is kept.
+in the same cycle as a clear of ``EVT_LOST`` or ``OVERFLOW`` is kept. A clear
+of ``EVT_LOST`` discards the losses made before the cycle in which both the
+AW and the W handshake are done and keeps those from the cycle before BVALID
+is asserted on, and a loss in between may go either way.
 Events never stall traffic.
 
 ``IRQ_STATUS.EVENT`` is 1 while the queue holds an event. ``irq`` is high

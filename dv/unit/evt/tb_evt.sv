@@ -676,6 +676,8 @@ module tb_evt #(
 
   logic [31:0] data;
   logic [ 1:0] resp;
+  int          kept_cases;
+  int          cleared_cases;
 
   initial begin
     fork
@@ -1005,6 +1007,96 @@ module tb_evt #(
     expect_reg(REG_ECC_UNCORRECTABLE, 32'hFFFF_FFFF, "ECC_UNCORRECTABLE saturates");
     wr(REG_ECC_CORRECTED, 32'd0);
     wr(REG_ECC_UNCORRECTABLE, 32'd0);
+
+    // Saturate a reason counter from a preloaded value
+    $display("evt: reason counter saturation");
+    begin
+      int k = NUM_TRAFFIC - 1 + 14;
+      @(negedge clk);
+      dut.g_rsn[14].g_count.count = 32'hFFFF_FFFD;
+      base[k] = total[k];
+      offset[k] = 64'hFFFF_FFFD;
+      m_axis_rec_tready = 1'b1;
+      for (int i = 0; i < 5; i++) begin
+        frm_rec_valid = 1'b1;
+        frm_rec_data  = {4'h2, 8'h0E, 12'd9, 40'(i)};
+        do @(posedge clk); while (!evt_rec_ready);
+        @(negedge clk);
+        frm_rec_valid = 1'b0;
+        if (i == 1) begin
+          while (m_axis_rec_tvalid) @(negedge clk);
+          repeat (2) @(negedge clk);
+          expect_reg(REG_RSN_BASE + 16'h38, 32'hFFFF_FFFF, "RSN_14 reaches 2^32 - 1");
+        end
+      end
+      while (m_axis_rec_tvalid) @(negedge clk);
+      repeat (2) @(negedge clk);
+      expect_reg(REG_RSN_BASE + 16'h38, 32'hFFFF_FFFF, "RSN_14 stops at 2^32 - 1");
+      expect_counter(REG_RSN_BASE + 16'h38, "RSN_14 saturated, model");
+      wr(REG_RSN_BASE + 16'h38, 32'd0);
+      expect_reg(REG_RSN_BASE + 16'h38, 32'd0, "RSN_14 cleared from saturation");
+      m_axis_rec_tready = 1'b0;
+    end
+
+    // Saturate EVT_LOST from a preloaded value
+    $display("evt: EVT_LOST saturation");
+    @(negedge clk);
+    dut.evt_lost = 32'hFFFF_FFFB;
+    sac_evt_lost = 3'd4;
+    @(negedge clk);
+    sac_evt_lost = 3'd0;
+    expect_reg(REG_EVT_LOST, 32'hFFFF_FFFF, "EVT_LOST reaches 2^32 - 1");
+    @(negedge clk);
+    sac_evt_lost = 3'd7;
+    @(negedge clk);
+    sac_evt_lost = 3'd1;
+    @(negedge clk);
+    sac_evt_lost = 3'd0;
+    expect_reg(REG_EVT_LOST, 32'hFFFF_FFFF, "EVT_LOST stops at 2^32 - 1");
+
+    // Clear a saturated EVT_LOST with a loss in each cycle around the write.
+    // The write starts three cycles after the first loss position.
+    kept_cases = 0;
+    cleared_cases = 0;
+    for (int delay = 0; delay < 8; delay++) begin
+      int loss_cycle;
+      int both_cycle;
+      @(negedge clk);
+      dut.evt_lost = 32'hFFFF_FFFF;
+      fork
+        begin
+          repeat (delay) @(negedge clk);
+          sac_evt_lost = 3'd5;
+          loss_cycle = cycle;
+          @(negedge clk);
+          sac_evt_lost = 3'd0;
+        end
+        begin
+          repeat (2) @(negedge clk);
+          wr(REG_EVT_LOST, 32'd0);
+        end
+      join
+      both_cycle = (last_aw_cycle > last_w_cycle) ? last_aw_cycle : last_w_cycle;
+      repeat (2) @(negedge clk);
+      axil_read(REG_EVT_LOST, data);
+      if (loss_cycle >= last_b_cycle - 1) begin
+        check_value(data, 32'd5, $sformatf("loss %0d cycles from the write start kept", delay - 3));
+        kept_cases++;
+      end else if (loss_cycle < both_cycle) begin
+        check_value(data, 32'd0, $sformatf("loss %0d cycles from the write start cleared",
+                                           delay - 3));
+        cleared_cases++;
+      end else begin
+        check(data == 32'd0 || data == 32'd5, $sformatf(
+              "loss %0d cycles from the write start gives %0d", delay - 3, data));
+      end
+    end
+    check(kept_cases > 0 && cleared_cases > 0, $sformatf(
+          "losses around the clear: %0d kept, %0d cleared", kept_cases, cleared_cases));
+    wr(REG_EVT_LOST, 32'd0);
+    wr(REG_IRQ_STATUS, 32'h2);
+    expect_reg(REG_EVT_LOST, 32'd0, "EVT_LOST cleared after the saturation cases");
+    expect_reg(REG_IRQ_STATUS, 32'h0, "OVERFLOW cleared after the saturation cases");
 
     // Count traffic with reads and clears in flight
     $display("evt: traffic counters");
