@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+# Layout summary
+
+import os
+import re
+import sys
+
+CORNERS = ("WC", "BC")
+NUMBER = r"-?\d+(?:\.\d+)?(?:e[-+]?\d+)?"
+END_ROW = re.compile(r"^\S+(?: \([^)]*\))?\s+(" + NUMBER + r")\s+(" + NUMBER + r")\s+(" + NUMBER
+                     + r") \((MET|VIOLATED)\)$")
+END_SKIP = re.compile(r"^(|-+|No paths found\.|(max|min)_delay/(setup|hold) group \S+|"
+                      r"\s*Required\s+Actual|Endpoint\s+.*Slack)$")
+POWER_ROW = re.compile(r"^(Sequential|Combinational|Clock|Macro|Pad|Total)\s+(" + NUMBER
+                       + r")\s+(" + NUMBER + r")\s+(" + NUMBER + r")\s+(" + NUMBER + r")(\s+\S+%)?$")
+POWER_SKIP = re.compile(r"^(|-+|Group\s+Internal\s+Switching\s+Leakage\s+Total|"
+                        r"\s+Power\s+Power\s+Power\s+Power \(Watts\)|(\s+\d+\.\d+%)+)$")
+
+
+def fail(message):
+    print(f"layout report: {message}")
+    sys.exit(1)
+
+
+# Split the report into its sections
+def read_sections(path):
+    if not os.path.isfile(path):
+        fail(f"missing report {path}")
+    sections = {}
+    name = None
+    with open(path) as handle:
+        for line in handle:
+            line = line.rstrip("\n")
+            header = re.match(r"^### (.+)$", line)
+            if header:
+                name = header.group(1)
+                sections[name] = []
+            elif name is None:
+                fail(f"text before the first section: {line}")
+            else:
+                sections[name].append(line)
+    if "end" not in sections:
+        fail("report is cut off (no end section)")
+    return sections
+
+
+def section(sections, name):
+    if name not in sections:
+        fail(f"missing section {name}")
+    return sections[name]
+
+
+# Read the slack of every endpoint row
+def end_slacks(lines, name):
+    slacks = []
+    for line in lines:
+        row = END_ROW.match(line.strip())
+        if row:
+            slacks.append(float(row.group(3)))
+        elif not END_SKIP.match(line.strip()):
+            fail(f"unparsed line in {name}: {line}")
+    return slacks
+
+
+def read_power(lines, name):
+    total = None
+    for line in lines:
+        row = POWER_ROW.match(line)
+        if row:
+            if row.group(1) == "Total":
+                total = float(row.group(5))
+        elif not POWER_SKIP.match(line):
+            fail(f"unparsed line in {name}: {line}")
+    if total is None:
+        fail(f"no total in {name}")
+    return total
+
+
+# Take the violation count of the last detailed routing pass
+def read_drc(log_dir):
+    path = os.path.join(log_dir, "5_2_route.log")
+    if not os.path.isfile(path):
+        fail(f"missing routing log {path}")
+    count = None
+    complete = False
+    with open(path) as handle:
+        for line in handle:
+            found = re.search(r"Number of violations = (\d+)", line)
+            if found:
+                count = int(found.group(1))
+            if "Complete detail routing." in line:
+                complete = True
+    if count is None or not complete:
+        fail(f"detailed routing did not finish in {path}")
+    return count
+
+
+def main():
+    if len(sys.argv) != 3:
+        fail("usage: layout_report.py REPORT_DIR UNIT")
+    report_dir, unit = sys.argv[1], sys.argv[2]
+    sections = read_sections(os.path.join(report_dir, "sk_layout.rpt"))
+
+    summary = {}
+    for line in section(sections, "summary"):
+        pair = re.match(r"^(\w+) (\S+)$", line)
+        if not pair:
+            fail(f"unparsed line in summary: {line}")
+        summary[pair.group(1)] = pair.group(2)
+    for key in ("parasitics", "macros", "core_area_um2", "design_area_um2", "utilization_percent"):
+        if key not in summary:
+            fail(f"summary lacks {key}")
+
+    drc = read_drc(report_dir.replace(os.sep + "reports" + os.sep, os.sep + "logs" + os.sep))
+
+    print(f"layout: {unit}, parasitics from {summary['parasitics']}")
+    print(f"  {'corner':6} {'setup WNS':>10} {'TNS':>9} {'fails':>6} {'worst':>8}"
+          f" {'hold WNS':>9} {'TNS':>9} {'fails':>6} {'worst':>8} {'power':>9}")
+    for corner in CORNERS:
+        setup_worst = end_slacks(section(sections, f"setup_worst {corner}"), f"setup_worst {corner}")
+        setup_fail = end_slacks(section(sections, f"setup_failing {corner}"), f"setup_failing {corner}")
+        hold_worst = end_slacks(section(sections, f"hold_worst {corner}"), f"hold_worst {corner}")
+        hold_fail = end_slacks(section(sections, f"hold_failing {corner}"), f"hold_failing {corner}")
+        if not setup_worst or not hold_worst:
+            fail(f"no timed path at {corner}")
+        power = read_power(section(sections, f"power {corner}"), f"power {corner}")
+        print(f"  {corner:6} {min(0.0, min(setup_worst)):8.1f}ps {sum(setup_fail) / 1000:7.3f}ns "
+              f"{len(setup_fail):6} {min(setup_worst):6.1f}ps {min(0.0, min(hold_worst)):7.1f}ps "
+              f"{sum(hold_fail) / 1000:7.3f}ns {len(hold_fail):6} {min(hold_worst):6.1f}ps "
+              f"{power * 1000:7.2f}mW")
+    print(f"  DRC violations after detailed routing: {drc}")
+    print(f"  core area: {float(summary['core_area_um2']):,.1f} um2, cell and macro area "
+          f"{float(summary['design_area_um2']):,.1f} um2, utilization {summary['utilization_percent']}%")
+    print(f"  macros: {summary['macros']}")
+
+
+if __name__ == "__main__":
+    main()
