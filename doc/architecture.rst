@@ -925,3 +925,75 @@ rounds. The round is combinational, and its unit run times it between ports
 with the 600 ps budgets on both sides. Its longest path through S-box,
 MixColumns and key addition is about 1.08 ns, which leaves about 1.09 ns of
 the period for the stage registers and the logic around the round.
+
+Layout
+------
+
+``make layout LAYOUT_UNIT=<module>`` takes one unit through the ASAP7
+reference flow, from synthesis through detailed routing to the final
+reports, in ``build/layout/<module>``. Every unit that is laid out has a flow
+configuration and an SDC of its own in ``syn/layout``. The configuration
+reads the synthesis settings of ``syn/config.mk`` (slang reader,
+hierarchical synthesis, macro list, both corners) and adds the unit's top
+module, file list, SDC, core utilization and placement density.
+
+When the flow has finished, OpenSTA times the routed unit with its extracted
+parasitics and propagated clock at the slow (WC) and fast (BC) corners, and
+``syn/layout_report.py`` prints the setup and hold WNS and TNS of each
+corner, the DRC violations left by the detailed router, the core area and
+utilization, the macro count and the power. ``make layout-report`` prints
+the same for every unit in ``syn/layout``. It fails when a report, one of
+its sections or a line in it cannot be read, so a unit that has not been
+laid out fails it.
+
+A whole build is too large to place and route on the project machines, so
+you lay out units one at a time.
+
+Port budgets
+~~~~~~~~~~~~
+
+The unit SDCs use the 2.22 ns clock with 50 ps of setup uncertainty. A path
+between two units is shared evenly between them. Every input therefore has
+a maximum delay of 1,110 ps, the half of the period that the sending unit
+uses, and every output a maximum delay of 1,110 ps, the half that the
+receiving unit uses. Budgets of less than half a period at both ends would
+let the two unit runs pass a path that takes more than one period in the
+build. Ports that are also ports of the block get the same split, which is
+stricter than the 600 ps of the block SDC. The reset is timed like data,
+because it comes from the synchronizer flop in the top and its tree is
+built inside the unit.
+
+Hold is checked with separate minimum delays: 60 ps on every input, which
+stands for a neighbouring flop that drives the port directly, and 0 ps on
+every output. The hold uncertainty is 10 ps, because jitter does not act
+between launch and capture on the same edge and the built clock tree gives
+the real skew.
+
+Layout results
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (file list)
+     - Cells after synthesis
+     - Macros
+     - Core area (um2)
+     - Utilization
+     - Result
+   * - ``sk_lkp`` (ingress)
+     - 35,131
+     - 4 (``fakeram7_256x256``)
+     - 45,393
+     - 35%
+     - floorplan and macro placement done, placement, routing and
+       two-corner timing not finished
+
+The figures come from ``make layout LAYOUT_UNIT=sk_lkp``. The four table
+macros take 11,172 um2 of the 16,090 um2 of cell and macro area. On a
+machine shared with other runs, synthesis took 21 minutes and the floorplan
+61 minutes, and the memory group of the run peaked at 0.8 GB up to
+placement.
+
+``sk_evt`` has its configuration and SDC but has not been laid out.
+``sk_cbh_eng`` has not been laid out.

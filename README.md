@@ -99,6 +99,7 @@ checks.
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
+| `make layout LAYOUT_UNIT=<module>` | One unit through the ASAP7 reference flow to detailed routing (outside CI), with its own configuration and SDC from `syn/layout`, then setup and hold WNS and TNS at both corners, DRC violations, core area, utilization, macros and power. `make layout-report` prints the same for every unit in `syn/layout`. |
 
 ## Measured results
 
@@ -208,6 +209,15 @@ Limits of what is built:
   a cycle ahead, and registering the command's SA compare for the park
   queue, are the next changes. Every unit but `sk_sac` has positive slack
   in its own `make synth-unit` run.
+- A whole build cannot be placed and routed on the project machines. The
+  builds have about 1.8 to 2.1 million cells, and the machines have 24 GB,
+  route about 30,000 cells an hour, and need about 18 GB for 60,000 cells
+  on ASAP7. Layout is therefore run unit by unit (`make layout`), and the
+  floorplan of the full egress build has not been run.
+- No unit has been laid out to the end yet. The `sk_lkp` run (`make layout
+  LAYOUT_UNIT=sk_lkp`) had finished its floorplan but not placement and
+  routing, and `sk_evt` and `sk_cbh_eng` have not been laid out, so there
+  are no routed two-corner figures.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
