@@ -65,6 +65,11 @@ constexpr uint32_t kStateCheckedOut = 1u << 0;
 constexpr uint32_t kStateSoftExpired = 1u << 1;
 constexpr uint32_t kStateHardExpired = 1u << 2;
 
+// Flush command status
+constexpr int kFlushDone = 0x00;
+constexpr int kFlushBadOp = 0x01;
+constexpr int kFlushFaulted = 0x04;
+
 // Dispositions, record types and reasons
 constexpr int kStatusDrop = 0;
 constexpr int kStatusProcessed = 1;
@@ -1064,6 +1069,30 @@ void skm_ing_invalidate(int sa) {
   if (!sa_in_range(sa)) return;
   IngSa& state = g_ing.sa[sa];
   if (state.cached) write_back(state);
+}
+
+int skm_ing_flush_image(int sa, unsigned char* ctx) {
+  if (!sa_in_range(sa)) return kFlushBadOp;
+  const IngSa& state = g_ing.sa[sa];
+  std::memcpy(ctx, state.image.data(), kContextBytes);
+  if (state.faulted) return kFlushFaulted;
+  if (!state.cached) return kFlushDone;
+
+  // Write the line back as an eviction does, but leave the SA checked out
+  IngSa copy = state;
+  write_back(copy);
+  put_le(copy.image.data() + kOffState, 4, state.state | kStateCheckedOut);
+  std::memcpy(ctx, copy.image.data(), kContextBytes);
+  return kFlushDone;
+}
+
+int skm_ing_flush(int sa) {
+  unsigned char image[kContextBytes];
+  int status = skm_ing_flush_image(sa, image);
+  if (status == kFlushDone && g_ing.sa[sa].cached) {
+    std::memcpy(g_ing.sa[sa].image.data(), image, kContextBytes);
+  }
+  return status;
 }
 
 }  // extern "C"

@@ -33,6 +33,16 @@ void skm_ing_uninstall(int sa);
 // next packet fetches the host image again, which may hold new keys.
 void skm_ing_invalidate(int sa);
 
+// Flush. skm_ing_flush_image writes into ctx the image that a flush made now
+// leaves in host memory and returns the command status: 0x00 done, 0x04 when
+// the SA is faulted. A cached SA is written with SEQ, the counts, STATE with
+// CHECKED_OUT set and the window, and stays cached. An SA that is not cached
+// writes nothing, and ctx then holds the host image unchanged. LEASE is not
+// specified for ingress. skm_ing_flush makes the same flush and keeps its
+// image as the model's host image. Neither changes the cached state.
+int skm_ing_flush_image(int sa, unsigned char* ctx);
+int skm_ing_flush(int sa);
+
 // Call when the testbench answers a fetch or write of sa with an error.
 void skm_ing_fault(int sa);
 

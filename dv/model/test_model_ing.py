@@ -51,6 +51,7 @@ class Model:
         lib.skm_ing_ctx_sync.argtypes = [ctypes.c_int, ctypes.c_char_p]
         lib.skm_ing_ctx_image.argtypes = [ctypes.c_int, ctypes.c_char_p]
         lib.skm_ing_ctx_compare.argtypes = [ctypes.c_int, ctypes.c_char_p]
+        lib.skm_ing_flush_image.argtypes = [ctypes.c_int, ctypes.c_char_p]
         lib.skm_ing_top.restype = ull
         lib.skm_ing_window_bit.argtypes = [ctypes.c_int, ull]
         lib.skm_ing_encap.argtypes = [
@@ -81,6 +82,14 @@ class Model:
 
     def invalidate(self, sa):
         self.lib.skm_ing_invalidate(sa)
+
+    def flush_image(self, sa):
+        buffer = ctypes.create_string_buffer(512)
+        status = self.lib.skm_ing_flush_image(sa, buffer)
+        return status, buffer.raw
+
+    def flush(self, sa):
+        return self.lib.skm_ing_flush(sa)
 
     def insert(self, spi, lai, sa):
         return self.lib.skm_ing_lkp_insert(to_int(spi), lai, sa)
@@ -1013,6 +1022,24 @@ def test_sa_state(model, results):
     model.install(68)
     results.check("refetched window", bench.verdict(90) == (DROP, 0x0C)
                   and bench.verdict(91) == (PROCESSED, 0))
+
+    # Flush writes the write-back image with CHECKED_OUT set and keeps the line
+    bench = Bench(model, rng, 69, seq=200, pkt_count=1)
+    for number in (201, 205):
+        bench.verdict(number)
+    status, image = model.flush_image(69)
+    seq, _, _, pkts, state = struct.unpack_from("<QQQQI", image, OFFSET_SEQ)
+    window = int.from_bytes(image[0x100:0x180], "little")
+    results.check("flush image top, counts and state", status == 0
+                  and seq == 205 and pkts == 3 and state == STATE_CHECKED_OUT,
+                  str((status, seq, pkts, state)))
+    results.check("flush image window", window == (1 << 0) | (1 << 4),
+                  bin(window))
+    results.check("flush keeps the line", model.flush(69) == 0
+                  and bench.verdict(206) == (PROCESSED, 0)
+                  and bench.verdict(201) == (DROP, 0x0C))
+    model.fault(69)
+    results.check("flush of a faulted SA", model.flush_image(69)[0] == 0x04)
 
     # Reset
     model.reset()

@@ -14,6 +14,8 @@ import "DPI-C" function void skm_ing_install(input int sa);
 import "DPI-C" function void skm_ing_uninstall(input int sa);
 import "DPI-C" function void skm_ing_fault(input int sa);
 import "DPI-C" function void skm_ing_invalidate(input int sa);
+import "DPI-C" function int skm_ing_flush_image(input int sa, output byte unsigned ctx[512]);
+import "DPI-C" function int skm_ing_flush(input int sa);
 
 // SA table
 import "DPI-C" function int skm_ing_lkp_set(input int spi, input int lai);
