@@ -6,6 +6,8 @@ class sk_ing_host_mem extends sk_host_mem;
   int write_backs;
   int state_writes_of[int];
   int write_backs_of[int];
+  int flush_open[int];
+  int flush_writes_of[int];
 
   function new(virtual sk_axi_if vif, virtual sk_ctl_if ctl);
     super.new(vif, ctl);
@@ -95,6 +97,11 @@ class sk_ing_host_mem extends sk_host_mem;
       write_backs++;
       if (write_backs_of.exists(sa)) write_backs_of[sa]++;
       else write_backs_of[sa] = 1;
+    end else if (flush_open.exists(sa) && flush_open[sa] > 0) begin
+      // A flush writes the whole state and leaves the SA checked out
+      flush_open[sa]--;
+      if (flush_writes_of.exists(sa)) flush_writes_of[sa]++;
+      else flush_writes_of[sa] = 1;
     end else begin
       // Report a fetch that writes the whole state once, and count the rest
       if (long_state_writes == 0)

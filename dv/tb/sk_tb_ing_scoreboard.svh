@@ -20,6 +20,13 @@ class sk_ing_expect;
   longint unsigned out_last;
 endclass
 
+// Image that a flush of the SA would write after the packet of ordinal
+class sk_flush_snap;
+  int ordinal;
+  int status;
+  sk_ctx_img_t image;
+endclass
+
 // Expected records of one SA in input order, each with its ordering group
 class sk_order_list;
   int q[$];
@@ -48,6 +55,7 @@ class sk_scoreboard;
   int crossed;
   int reasons[int];
   longint unsigned now;
+  sk_flush_snap flush_snaps[int][$];
 
   byte unsigned pkt_in[10240];
   byte unsigned pkt_out[10240];
@@ -159,6 +167,20 @@ class sk_scoreboard;
       rec_order[e.sa].group.push_back(record_group(info, -1));
     end
     for (int i = 0; i < nevt && i < 4; i++) exp_events.push_back(evt[i]);
+    if (e.sa >= 0 && flush_snaps.exists(e.sa)) take_flush_snap(e.sa, e.ordinal);
+  endfunction
+
+  // Follow the flush image of an SA packet by packet, starting from its state now
+  function void watch_flush(int sa);
+    flush_snaps[sa] = {};
+    take_flush_snap(sa, -1);
+  endfunction
+
+  function void take_flush_snap(int sa, int ordinal);
+    sk_flush_snap snap = new();
+    snap.ordinal = ordinal;
+    snap.status = skm_ing_flush_image(sa, snap.image);
+    flush_snaps[sa].push_back(snap);
   endfunction
 
   // A committed case states its outcome, which the model must agree with

@@ -5,6 +5,7 @@ typedef class sk_ing_recovery_tests;
 typedef class sk_ing_perf_tests;
 typedef class sk_ing_cbc_tests;
 typedef class sk_ing_cover_tests;
+typedef class sk_ing_fence_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -51,6 +52,10 @@ class sk_ing_tests;
       "cmd_wb_err", "ecc_corr", "ecc_unc", "install_park", "cbc_full", "cbc_overload": begin
         sk_ing_cover_tests cover_tests = new(env);
         cover_tests.run_test(name);
+      end
+      "cmd_fence", "ecc_six", "set_wait", "flush_traffic", "flush_race", "flush_fault": begin
+        sk_ing_fence_tests fence_tests = new(env);
+        fence_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase

@@ -235,6 +235,16 @@ Limits of the tests:
   when it has left `m_axis_pkt`. Sequence numbers and host memory are
   correct. Either the GCM release moves to the back editor as for CBC, or
   the specification states the dispatch as the release point.
+- `cmd_fence` (egress seed 67, ingress seed 66) fails and is listed as a
+  known failure. Both outputs are held for 10,000 cycles with three packets
+  of a busy SA inside, and an install, invalidate or uninstall of that SA
+  must not complete before those packets have left. Egress GCM SAs complete
+  about 400 cycles after the command, and in ingress every SA, GCM or CBC,
+  completes once the packets have committed.
+- `ecc_six` (ingress seed 67) fails and is listed as a known failure. Six
+  clean lines are broken within 20 cycles and only two refetches run at
+  once, so the other four SAs fault and drop their packets with reason
+  0x09, where the test expects every SA to resume.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
