@@ -296,3 +296,64 @@ test or run that covers it. A row whose test does not exist yet says so.
      - None. The specification states it ("CBC ordering").
      - ``cbc_dr03`` (ingress, pool fully loaded). No test measures the GCM
        rate beside a CBC overload.
+   * - R-11
+     - Pipelined dispatch plan. The walker ends a line at the take of its
+       last parked descriptor, while the list flag clears only in stage B.
+       A packet of the SA looked up in the cycle after the take parks behind
+       the taken descriptor and is never replayed, so the SA stops.
+     - high
+     - The lookup sees takes of its line in stages A and B by compare, or
+       the walker decides the end of a line in stage B.
+     - Not written yet. A top-level run whose packets of a missing SA keep
+       arriving one every two cycles while its parked packets replay.
+   * - R-12
+     - Pipelined dispatch plan. The walker's next handle is read with the
+       descriptor. A park onto that descriptor lands before a take that a
+       finished fill has delayed, and the walker steps to the stale handle,
+       so the parked packet is lost and another descriptor is replayed.
+     - high
+     - Link writes to the walker's current handle load the next-handle
+       register.
+     - Not written yet. The run of R-11 against a memory that finishes
+       other fills during the replay.
+   * - R-13
+     - Pipelined dispatch plan. Parked counts, heads and tails sit in arrays
+       with one write port, and a lookup park and a stage B take write them
+       in the same cycle, so one update is lost.
+     - high
+     - Parked counts in flops with an update port per writer, and heads and
+       tails written by the lookup and stage B in opposite cycles with
+       forwarding.
+     - Not written yet. A unit test of the line table with parks and takes
+       in every phase.
+   * - R-14
+     - Pipelined dispatch plan. Lookup results of a line behind the head of
+       the queue are not marked at a refetch start. When credits hold them
+       past the refetch fill, packets parked during the refetch are replayed
+       first and take earlier sequence numbers.
+     - high
+     - Every queued lookup result of the line is marked at the start, or
+       the line is handed to the walker only when none is queued.
+     - Not written yet. ``ecc_clean`` with ``m_axis_pkt`` held across the
+       refetch.
+   * - R-15
+     - Pipelined dispatch plan. An install that starts while a take of its
+       line is between stages A and B keeps one descriptor too many, so a
+       packet looked up after the install is processed with the old copy.
+     - high
+     - The kept count is the parked count less the takes of the line in
+       stages A and B.
+     - Not written yet. ``install_park`` with the install timed across the
+       replay of the parked packets.
+   * - R-16
+     - Pipelined dispatch plan. Write responses can end four lease writes in
+       consecutive cycles, so the 4-entry replay queue fills, and a lease
+       done pulse that finds it full is lost.
+     - low
+     - A push is taken in a cycle that drains an entry, or the queue has 8
+       entries.
+     - Not written yet. A memory model that returns held write responses
+       back to back.
+
+R-11 to R-16 come from a review of the plan that makes SA cache dispatch a
+registered pipeline. They were found before its RTL was written.
