@@ -22,7 +22,8 @@ order. Byte 0 of a 16-byte block is bits ``[127:120]``. The function
 ``sk_bswap128`` in ``sk_aes_func.vh`` converts between the two orders.
 
 Round keys are carried as one 1,920-bit bus, ``rk``, with round key ``i``
-in ``rk[128*i +: 128]``. AES-128 uses round keys 0 to 10.
+in ``rk[128*i +: 128]``. AES-128 uses round keys 0 to 10. The CBC pool
+takes only two of them per job (see "CBC pool").
 
 Host-memory contexts are little-endian 64-bit words except the template,
 salt and keys, which are byte strings. Byte ``b`` of a 256-bit AXI beat is
@@ -77,9 +78,14 @@ Common library (``rtl/common``)
      - ``clk``, ``rst_n_in``, ``rst_n_out``. Asserts at once, releases after
        two clock edges.
    * - ``sk_aes_func.vh``
-     - Functions ``sk_aes_sbox``, ``sk_aes_sub_word``, ``sk_aes_enc_round``
-       (state, round key, last), ``sk_aes_key_step``, ``sk_bswap128``.
-       Included inside a module body.
+     - Functions ``sk_aes_rcon``, ``sk_aes_shift_rows``,
+       ``sk_aes_mix_columns``, their inverses and ``sk_bswap128``. Included
+       inside a module body.
+
+The reference functions that only testbenches call (the table S-box,
+``sk_aes_enc_round``, ``sk_aes_dec_round``, ``sk_aes_key_step`` and
+``sk_gf128_mul``) are in ``dv/include/sk_aes_ref.vh``, outside the RTL, so
+coverage does not count them.
 
 RAMs larger than 4,096 bits are always instantiated through ``sk_ram_sp``
 or ``sk_ram_1r1w``. The testbench injects ECC errors by flipping bits of
@@ -283,8 +289,8 @@ that the job needs, and no receiver's ready depends on its valid.
      - AES-256
    * - ``job_rk``
      - 1,920
-     - gcm
-     - round keys
+     - gcm, cbh
+     - round keys (the CBC pool takes two of them, see "CBC pool")
    * - ``job_hk``
      - 512
      - gcm, cbh
@@ -686,7 +692,7 @@ CBC pool (``sk_cbh``)
 
 ``sk_cbh`` sits beside ``sk_gcm`` in both builds. It has the port shape of
 ``sk_gcm``: a key job per packet
-(``sac_kj_valid``, ``cbh_kj_ready``, ``job_rk``, ``job_key256``,
+(``sac_kj_valid``, ``cbh_kj_ready``, ``job_rk_pair``, ``job_key256``,
 ``job_hk[511:0]`` with the ipad state in ``[255:0]`` and the opad state
 above, ``job_spi``, ``job_seq``, ``job_esn``, ``job_iv``,
 ``job_text_len``), the front-editor stream with ``clear`` and ``kind``, the
@@ -695,6 +701,26 @@ one completion per packet before its first beat (``cbh_pkt_valid``,
 ``frm_pkt_ready``, ``cbh_pkt_iv``, ``cbh_pkt_icv``, ``cbh_pkt_icv_ok``).
 Only processed CBC packets enter it. The 128-bit IV and ICV ports carry
 byte 0 in bits 127:120, as in ``sk_gcm``.
+
+A CBC job carries two round keys instead of the whole schedule. The top cuts
+``job_rk_pair`` from the dispatch bus ``job_rk``, with the lower-numbered
+key in ``[127:0]``. The 1,920-bit bus itself still goes to ``sk_gcm``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - AES-128
+     - AES-256
+   * - Egress (cipher)
+     - round keys 0 and 1
+     - round keys 0 and 1
+   * - Ingress (inverse cipher)
+     - round keys 9 and 10
+     - round keys 13 and 14
+
+AES-128 carries its second round key as well, although the engine could
+derive it, because the first round then never waits for a key step.
 
 ``sk_cbh_dist`` writes each packet whole into the ring before its job is
 handed out, because the ingress ICV arrives at the end of the packet. It
@@ -716,7 +742,12 @@ in ingress) and one SHA-256 round unit (``sk_cbh_eng_sha``). Each ring beat
 is read once into the buffer, and the buffer feeds both units. In egress SHA
 consumes the ciphertext that AES writes back. In ingress SHA reads only
 entries that AES has loaded, so no ciphertext is overwritten before SHA has
-it. AES takes 11 or 15 cycles per block with no idle round. SHA precomputes
+it. AES takes 11 or 15 cycles per block with no idle round. Each slot keeps
+its job's key pair, and the block loads it into a 256-bit window. In every
+round ``sk_cbh_eng_key`` computes the next round key from the two in the
+window, forward in egress and backward in ingress, so the schedule is
+rebuilt beside the rounds of every block. The step taken in the final round
+is discarded. SHA precomputes
 h + K + W a cycle ahead, reduces each path with carry-save adders to one
 carry-propagate add, and folds the feed-forward add into round 63, so a
 block takes 64 cycles with none idle. The AES of the next job starts while
@@ -876,10 +907,11 @@ that fail in the ingress build start in other units.
    * - Unit
      - Cells
      - Worst register-to-register slack (ps)
-   * - ``sk_cbh`` (the pool, eight engines)
+   * - ``sk_cbh`` (the pool, eight engines), with 1,920-bit key slots
      - 671,297
      - 607.8
-   * - ``sk_cbh_eng`` (one engine, egress and ingress)
+   * - ``sk_cbh_eng`` (one engine, egress and ingress), with 1,920-bit key
+       slots
      - 72,948 and 77,357
      - 812.1 and 702.5
    * - ``sk_gcm`` (egress)

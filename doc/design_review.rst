@@ -6,8 +6,9 @@ They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
 R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7. Each row gives the failing case, its severity, the fix and the
-test or run that covers it. A row whose test does not exist yet says so.
+builds added C-1 to C-7, and a review of the pool's size added R-10. Each
+row gives the failing case, its severity, the fix and the test or run that
+covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +234,18 @@ test or run that covers it. A row whose test does not exist yet says so.
        the module ``sk_sac_plru``.
      - The existing ``test-sac`` and top-level tests, unchanged, before and
        after the split
+   * - R-10
+     - Every CBC job carried the 1,920-bit round-key schedule from dispatch
+       through the distributor, and each engine held two copies, so the
+       egress pool had 671,297 cells (``make synth-unit SYN_UNIT=sk_cbh``).
+     - low
+     - A job carries two round keys (256 bits), cut from the schedule at
+       the top, and each engine expands the schedule one step per AES round,
+       forward in egress and backward in ingress. The figures after the
+       change are in "Synthesis" of the architecture document.
+     - ``test-cbheng`` and ``test-cbh`` (AES-128 and AES-256 in both
+       directions, cycles per packet and pool rate unchanged), the CBC
+       top-level runs and ``make synth-unit``
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front

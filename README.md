@@ -214,9 +214,11 @@ Limits of what is built:
   egress (`cbc_overload`).
 - A CBC fill takes 141 cycles from its last read beat, against 19 or 23
   for GCM, and a GCM fill queued behind it waits.
-- Each CBC engine has about 73,000 to 77,000 cells (two 1,920-bit round-key
-  slots, a 16-entry text buffer, one AES round, SHA-256), so the egress
-  pool has 671,297 cells (`make synth-unit SYN_UNIT=sk_cbh`).
+- Each CBC engine holds two 256-bit round-key pairs and expands the rest of
+  the schedule beside its AES round. With two 1,920-bit round-key slots it
+  had 72,948 cells (`make synth-unit SYN_UNIT=sk_cbh_eng`), and the egress
+  pool 671,297 (`make synth-unit SYN_UNIT=sk_cbh`). The figures with the
+  round-key pairs are in the architecture document ("Synthesis").
 - The key-schedule and stage registers of `sk_gcm_aes` form one kept module
   of about 67,000 cells, above the few tens of thousands that each ABC run
   should get. Its 28 rounds are separate modules of about 6,000 cells.
