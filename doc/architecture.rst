@@ -914,6 +914,9 @@ that fail in the ingress build start in other units.
        slots
      - 72,948 and 77,357
      - 812.1 and 702.5
+   * - ``sk_cbh_eng`` (one engine, egress), with round-key pairs
+     - 52,332
+     - 874.6
    * - ``sk_gcm`` (egress)
      - 370,273
      - 910.4
