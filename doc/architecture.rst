@@ -910,6 +910,9 @@ that fail in the ingress build start in other units.
    * - ``sk_cbh`` (the pool, eight engines), with 1,920-bit key slots
      - 671,297
      - 607.8
+   * - ``sk_cbh`` (the pool, eight engines), with round-key pairs
+     - 500,706
+     - 576.9
    * - ``sk_cbh_eng`` (one engine, egress and ingress), with 1,920-bit key
        slots
      - 72,948 and 77,357
