@@ -898,7 +898,9 @@ Reading the blocked flag of the replay head one cycle ahead would take the
 multiplexer out of it.
 
 Every unit but ``sk_sac`` closes in its own run (``make synth-unit``),
-with the worst register-to-register slack below. The ``sk_evt`` endpoints
+with the worst register-to-register slack below. The ingress engine is
+measured on a copy of the RTL whose ``sk_cbh_eng`` defaults to
+``DIRECTION = 1``, with ``SYN_UNIT_LIST=ingress``. The ``sk_evt`` endpoints
 that fail in the ingress build start in other units.
 
 .. list-table::
@@ -917,9 +919,10 @@ that fail in the ingress build start in other units.
        slots
      - 72,948 and 77,357
      - 812.1 and 702.5
-   * - ``sk_cbh_eng`` (one engine, egress), with round-key pairs
-     - 52,332
-     - 874.6
+   * - ``sk_cbh_eng`` (one engine, egress and ingress), with round-key
+       pairs
+     - 52,332 and 63,653
+     - 874.6 and 713.1
    * - ``sk_gcm`` (egress)
      - 370,273
      - 910.4

@@ -218,8 +218,8 @@ Limits of what is built:
   the schedule beside its AES round. With two 1,920-bit round-key slots it
   had 72,948 cells (`make synth-unit SYN_UNIT=sk_cbh_eng`), and the egress
   pool 671,297 (`make synth-unit SYN_UNIT=sk_cbh`). With the round-key
-  pairs the egress engine has 52,332 cells and the egress pool 500,706
-  (same targets).
+  pairs the egress engine has 52,332 cells, the ingress engine 63,653
+  (77,357 before) and the egress pool 500,706 (same targets).
 - The key-schedule and stage registers of `sk_gcm_aes` form one kept module
   of about 67,000 cells, above the few tens of thousands that each ABC run
   should get. Its 28 rounds are separate modules of about 6,000 cells.
