@@ -583,6 +583,7 @@ class sk_ing_fence_tests extends sk_ing_cover_tests;
     foreach (list[i]) env.sb.watch_flush(list[i].sa);
     foreach (list[i]) env.send(clean_packet(list[i], 100));
     env.wait_idle();
+    env.sb.keep_done = 1;
     raced = 0;
     for (int round = 0; round < RACE_ROUNDS; round++) begin
       s = list[round%3];
@@ -611,8 +612,10 @@ class sk_ing_fence_tests extends sk_ing_cover_tests;
       env.wait_idle();
       sk_log::info($sformatf(
                    "flush_race: round %0d, SA %0d, flush %0d cycles after the long packet's last beat, packet out %0d cycles after the flush",
-                   round, s.sa, posted - racer.accept_cycle, left_at(racers) - posted));
+                   round, s.sa, posted - racer.accept_cycle, longint'(left_at(racers)) - longint'(posted)));
+      env.sb.done_q.delete();
     end
+    env.sb.keep_done = 0;
     sk_log::info($sformatf("flush_race: %0d of %0d flushes raced a commit", raced, RACE_ROUNDS));
     foreach (list[i]) begin
       env.uninstall_one(list[i].sa);

@@ -267,6 +267,11 @@ Limits of the tests:
   clean lines are broken within 20 cycles and only two refetches run at
   once, so the other four SAs fault and drop their packets with reason
   0x09, where the test expects every SA to resume.
+- `flush_traffic`, `flush_race` and `flush_fault` (ingress seeds 69 to 71)
+  fail and are listed as known failures, because the ingress build answers
+  flush with status 0x01. They check the ingress flush against the egress
+  rules, with the state written after the commits of every packet
+  dispatched before the flush.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
