@@ -263,10 +263,12 @@ Limits of the tests:
   must not complete before those packets have left. Egress GCM SAs complete
   about 400 cycles after the command, and in ingress every SA, GCM or CBC,
   completes once the packets have committed.
-- `ecc_six` (ingress seed 67) fails and is listed as a known failure. Six
-  clean lines are broken within 20 cycles and only two refetches run at
-  once, so the other four SAs fault and drop their packets with reason
-  0x09, where the test expects every SA to resume.
+- `ecc_six` (egress seed 68, ingress seed 67) fails and is listed as a
+  known failure. Six clean lines are broken within 20 cycles and only two
+  refetches run at once, so the other SAs fault and drop their packets with
+  reason 0x09, where the test expects every SA to resume. In egress the
+  run then stops on the `a_under_lease` assertion of `sk_seq`, about 4,500
+  cycles after the faults of SAs 102 and 103.
 - `flush_traffic`, `flush_race` and `flush_fault` (ingress seeds 69 to 71)
   fail and are listed as known failures, because the ingress build answers
   flush with status 0x01. They check the ingress flush against the egress
