@@ -121,10 +121,12 @@ run_one() {
     "$dir/$file" > "$dir/$file.tmp" && mv "$dir/$file.tmp" "$dir/$file"
 
   # Run the catching test against the copy. The test is a make target with
-  # optional variables, such as tb-run TEST=smoke SEED=1.
+  # optional variables, such as tb-run TEST=smoke SEED=1. The hour allowed
+  # for a hung test also covers the builds of the largest unit tests when
+  # two cores are shared with the rest of CI.
   local words status=0 TIMEFORMAT='%0U s user and %0S s system CPU'
   read -r -a words <<< "$test"
-  { time timeout 2400 make -C "$dir" "${words[@]}" BUILD=build > "$dir/log" 2>&1; } 2> "$dir/cpu" || status=$?
+  { time timeout 3600 make -C "$dir" "${words[@]}" BUILD=build > "$dir/log" 2>&1; } 2> "$dir/cpu" || status=$?
   if [ $status -eq 0 ]; then
     echo survived > "$dir/result"
   elif [ $status -eq 124 ]; then
