@@ -995,5 +995,5 @@ machine shared with other runs, synthesis took 21 minutes and the floorplan
 61 minutes, and the memory group of the run peaked at 0.8 GB up to
 placement.
 
-``sk_evt`` has its configuration and SDC but has not been laid out.
-``sk_cbh_eng`` has not been laid out.
+``sk_evt`` and ``sk_cbh_eng`` (egress file list) have their
+configurations and SDCs but have not been laid out.

@@ -1,0 +1,35 @@
+# CBC engine layout constraints
+
+# Clock at 450 MHz (ps)
+set clk_period 2220
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold is checked with 10 ps of uncertainty because jitter does not act
+# between launch and capture on the same edge, and the built clock tree
+# gives the real skew.
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+set unit_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set unit_outputs [all_outputs]
+
+# Split the period at the unit boundary
+# A path between two units is shared evenly, so each input arrives after the
+# sending unit's half of the period and each output must leave in this unit's
+# half. Budgets of the whole period at both ends would let the two units
+# together use twice the period. The reset is timed like data, because it
+# comes from the synchronizer flop in the top and its tree is built here.
+set_input_delay -clock clk -max [expr {$clk_period / 2}] $unit_inputs
+set_output_delay -clock clk -max [expr {$clk_period / 2}] $unit_outputs
+
+# Set minimum delays for hold
+# The shortest input path is a neighbour's flop driving the port directly.
+# It is taken as 60 ps after the clock root, for its share of the clock tree
+# and its clock-to-q at the fast corner. An output can go straight into a
+# neighbour's flop, whose hold time the hold uncertainty covers.
+set_input_delay -clock clk -min 60 $unit_inputs
+set_output_delay -clock clk -min 0 $unit_outputs
+
+# Drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $unit_inputs
+set_load 4 $unit_outputs
