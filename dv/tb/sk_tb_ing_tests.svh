@@ -5,6 +5,7 @@ typedef class sk_ing_recovery_tests;
 typedef class sk_ing_perf_tests;
 typedef class sk_ing_cbc_tests;
 typedef class sk_ing_cover_tests;
+typedef class sk_ing_corner_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -51,6 +52,10 @@ class sk_ing_tests;
       "cmd_wb_err", "ecc_corr", "ecc_unc", "install_park", "cbc_full", "cbc_overload": begin
         sk_ing_cover_tests cover_tests = new(env);
         cover_tests.run_test(name);
+      end
+      "cbc_coll_full", "tag_stall", "ecc_dual", "fault_lost": begin
+        sk_ing_corner_tests corner_tests = new(env);
+        corner_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase

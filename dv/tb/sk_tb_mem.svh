@@ -45,6 +45,7 @@ class sk_host_mem;
   int r_gap_pct = 0;
   bit reorder = 1;
   bit interleave = 1;
+  bit hold_last;
   bit trace;
 
   // Extra B latency for write-backs (CHECKED_OUT clear) of chosen SAs
@@ -205,7 +206,8 @@ class sk_host_mem;
       foreach (rd_q[i]) begin
         if (!seen[rd_q[i].id]) begin
           seen[rd_q[i].id] = 1;
-          if (rd_q[i].due <= now) cands.push_back(rd_q[i]);
+          if (rd_q[i].due <= now && !(hold_last && rd_q[i].beat == rd_q[i].len))
+            cands.push_back(rd_q[i]);
         end
       end
     end

@@ -18,5 +18,6 @@ package sk_tb_pkg;
   `include "sk_tb_counters.svh"
   `include "sk_tb_cbc.svh"
   `include "sk_tb_cover.svh"
+  `include "sk_tb_corner.svh"
 
 endpackage

@@ -10,6 +10,7 @@ virtual class sk_sac_probe;
   pure virtual function int resume_cycles(int sa);
   pure virtual function int fill_cycles(int sa);
   pure virtual function int refetches();
+  pure virtual function int fault_burst();
 endclass
 
 class sk_recovery_tests extends sk_stress_tests;

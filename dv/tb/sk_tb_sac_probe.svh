@@ -9,7 +9,9 @@
 // of a context RAM row, where ram is one of the SK_PROBE_* codes below. Flip two bits
 // of one word for an uncorrectable error. sk_probe_resume_cycles(sa) and
 // sk_probe_fill_cycles(sa) return the last refetch resume time and the last ordinary
-// fill latency of the SA in cycles, or -1 before the first one.
+// fill latency of the SA in cycles, or -1 before the first one. sk_probe_fault_burst()
+// returns the longest run of SA-fault events that sk_evt received on consecutive cycles
+// since the last call.
 
 `ifndef SK_TB_DUT
 `ifdef SK_TB_INGRESS
@@ -114,6 +116,8 @@ longint sk_probe_fill_at[int];
 int sk_probe_resume[int];
 int sk_probe_fill[int];
 int sk_probe_refetches = 0;
+int sk_probe_fault_run = 0;
+int sk_probe_fault_run_max = 0;
 
 always @(posedge `SK_TB_DUT.clk) begin
   int sa;
@@ -128,6 +132,14 @@ always @(posedge `SK_TB_DUT.clk) begin
   if (`SK_TB_DUT.u_sac.mon_fill_issue) begin
     sa = int'(`SK_TB_DUT.u_sac.mon_fill_sa);
     if (!sk_probe_rf_at.exists(sa)) sk_probe_fill_at[sa] = sk_probe_cycle;
+  end
+
+  // Time runs of back-to-back SA-fault events
+  if (`SK_TB_DUT.sac_evt_valid) begin
+    sk_probe_fault_run++;
+    if (sk_probe_fault_run > sk_probe_fault_run_max) sk_probe_fault_run_max = sk_probe_fault_run;
+  end else begin
+    sk_probe_fault_run = 0;
   end
 
   // Stop at the first verdict of the SA
@@ -149,4 +161,10 @@ endfunction
 
 function automatic int sk_probe_fill_cycles(input int sa);
   return sk_probe_fill.exists(sa) ? sk_probe_fill[sa] : -1;
+endfunction
+
+function automatic int sk_probe_fault_burst();
+  int longest = sk_probe_fault_run_max;
+  sk_probe_fault_run_max = 0;
+  return longest;
 endfunction

@@ -4,6 +4,7 @@ typedef class sk_counter_tests;
 typedef class sk_recovery_tests;
 typedef class sk_cbc_tests;
 typedef class sk_cover_tests;
+typedef class sk_corner_tests;
 
 class sk_tests;
   sk_env env;
@@ -54,6 +55,10 @@ class sk_tests;
           "fault_pileup": begin
         sk_cover_tests cover_tests = new(env);
         cover_tests.run_test(name, found);
+      end
+      "cbc_coll_full", "fault_lost": begin
+        sk_corner_tests corner_tests = new(env);
+        corner_tests.run_test(name, found);
       end
       default: found = 0;
     endcase

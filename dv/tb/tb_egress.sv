@@ -110,6 +110,9 @@ module tb_egress;
     function int refetches();
       return sk_probe_refetches;
     endfunction
+    function int fault_burst();
+      return sk_probe_fault_burst();
+    endfunction
   endclass
 
   sk_env env;

@@ -23,14 +23,21 @@ TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_
 	evict.9 lkp.10 dr01.11 reset.12 axi_err.14 perf.13 counters.15 counters.21 regs.16 \
 	first_access.17 first_access.18 cmd_full.19 evt_overflow.20 ecc_clean.40 dr09.41 dr06.42 \
 	perf_miss.43 cbc.50 cbc_mixed.51 cbc_dr03.52 cbc_perf.53 cbc_inval.54 \
-	cmd_wb_err.60 ecc_corr.61 ecc_unc.62 install_park.63 cbc_full.64 cbc_overload.65
+	cmd_wb_err.60 ecc_corr.61 ecc_unc.62 install_park.63 cbc_full.64 cbc_overload.65 \
+	cbc_coll_full.72 tag_stall.73 ecc_dual.74 fault_lost.75
 
 # Runs of TB_ING_RUNS that fail on the present RTL, reported without failing test-top-ing.
-TB_ING_KNOWN_FAIL ?=
+# ecc_dual counts a read of the state and the window with one corrected word each as two
+# corrections, as it reads the specification, and the build counts it as one.
+TB_ING_KNOWN_FAIL ?= ecc_dual.74
 
 TB_ING_PLUSARGS ?=
 TB_ING_ARGS_random := +PACKETS=1200
 TB_ING_ARGS_first_access := +verilator+rand+reset+2
+TB_ING_ARGS_cbc_coll_full := +TIMEOUT=300000
+TB_ING_ARGS_tag_stall := +TIMEOUT=100000
+TB_ING_ARGS_ecc_dual := +TIMEOUT=50000
+TB_ING_ARGS_fault_lost := +TIMEOUT=100000
 
 .PHONY: tb-ing-build tb-ing-run test-top-ing tb-ing-always
 

@@ -22,6 +22,7 @@ package sk_tb_ing_pkg;
   `include "sk_tb_ing_perf.svh"
   `include "sk_tb_ing_cbc.svh"
   `include "sk_tb_ing_cover.svh"
+  `include "sk_tb_ing_corner.svh"
 
 endpackage
 

@@ -235,6 +235,12 @@ Limits of the tests:
   when it has left `m_axis_pkt`. Sequence numbers and host memory are
   correct. Either the GCM release moves to the back editor as for CBC, or
   the specification states the dispatch as the release point.
+- `ecc_dual` (ingress, seed 74) fails and is listed in `TB_ING_KNOWN_FAIL`.
+  It breaks one bit of a state word and one of a window word of a line and
+  expects `ECC_CORRECTED` to rise by two, reading "one for each read of the
+  state and window that does" in the specification as a state read and a
+  window read. The build counts one. The specification must say which is
+  meant, and either the test or the count then changes.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
