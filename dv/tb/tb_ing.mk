@@ -37,7 +37,7 @@ TB_ING_ARGS_first_access := +verilator+rand+reset+2
 TB_ING_ARGS_cbc_coll_full := +TIMEOUT=300000
 TB_ING_ARGS_tag_stall := +TIMEOUT=100000
 TB_ING_ARGS_ecc_dual := +TIMEOUT=50000
-TB_ING_ARGS_fault_lost := +TIMEOUT=100000
+TB_ING_ARGS_fault_lost := +TIMEOUT=300000
 
 .PHONY: tb-ing-build tb-ing-run test-top-ing tb-ing-always
 

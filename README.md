@@ -247,9 +247,10 @@ Limits of the tests:
   hit: a lost SA-fault event and a full CBC collector in both builds, and
   in ingress two ECC errors of one kind in one cycle and the back editor
   stalling the GCM tag. Targeted runs (`fault_pileup`, `store_full`,
-  `cbc_full`, `ecc_corr`) did not reach them, and the lost event may be out
-  of reach from the ports. Unit tests are not included in the coverage
-  figures.
+  `cbc_full`, `ecc_corr`, and `cbc_coll_full`, `fault_lost`, `tag_stall`
+  and `ecc_dual` in both builds where they exist) did not reach them, and
+  the lost event may be out of reach from the ports. Unit tests are not
+  included in the coverage figures.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
