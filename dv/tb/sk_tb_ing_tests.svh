@@ -6,6 +6,7 @@ typedef class sk_ing_perf_tests;
 typedef class sk_ing_cbc_tests;
 typedef class sk_ing_cover_tests;
 typedef class sk_ing_corner_tests;
+typedef class sk_ing_fence_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -56,6 +57,9 @@ class sk_ing_tests;
       "cbc_coll_full", "tag_stall", "ecc_dual", "fault_lost": begin
         sk_ing_corner_tests corner_tests = new(env);
         corner_tests.run_test(name);
+      "cmd_fence", "ecc_six", "set_wait", "flush_traffic", "flush_race", "flush_fault": begin
+        sk_ing_fence_tests fence_tests = new(env);
+        fence_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase

@@ -19,5 +19,6 @@ package sk_tb_pkg;
   `include "sk_tb_cbc.svh"
   `include "sk_tb_cover.svh"
   `include "sk_tb_corner.svh"
+  `include "sk_tb_fence.svh"
 
 endpackage

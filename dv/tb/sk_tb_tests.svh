@@ -5,6 +5,7 @@ typedef class sk_recovery_tests;
 typedef class sk_cbc_tests;
 typedef class sk_cover_tests;
 typedef class sk_corner_tests;
+typedef class sk_fence_tests;
 
 class sk_tests;
   sk_env env;
@@ -59,6 +60,9 @@ class sk_tests;
       "cbc_coll_full", "fault_lost": begin
         sk_corner_tests corner_tests = new(env);
         corner_tests.run_test(name, found);
+      "cmd_fence", "ecc_six", "set_wait": begin
+        sk_fence_tests fence_tests = new(env);
+        fence_tests.run_test(name, found);
       end
       default: found = 0;
     endcase
