@@ -57,6 +57,7 @@ class sk_ing_tests;
       "cbc_coll_full", "tag_stall", "ecc_dual", "fault_lost": begin
         sk_ing_corner_tests corner_tests = new(env);
         corner_tests.run_test(name);
+      end
       "cmd_fence", "ecc_six", "set_wait", "flush_traffic", "flush_race", "flush_fault": begin
         sk_ing_fence_tests fence_tests = new(env);
         fence_tests.run_test(name);

@@ -60,6 +60,7 @@ class sk_tests;
       "cbc_coll_full", "fault_lost": begin
         sk_corner_tests corner_tests = new(env);
         corner_tests.run_test(name, found);
+      end
       "cmd_fence", "ecc_six", "set_wait": begin
         sk_fence_tests fence_tests = new(env);
         fence_tests.run_test(name, found);
