@@ -277,16 +277,23 @@ Limits of the tests:
   flush with status 0x01. They check the ingress flush against the egress
   rules, with the state written after the commits of every packet
   dispatched before the flush.
+- `ecc_dual` (ingress, seed 74) fails and is listed in `TB_ING_KNOWN_FAIL`.
+  It breaks one bit of a state word and one of a window word of a line and
+  expects `ECC_CORRECTED` to rise by two, reading "one for each read of the
+  state and window that does" in the specification as a state read and a
+  window read. The build counts one. The specification must say which is
+  meant, and either the test or the count then changes.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
   hit: a lost SA-fault event and a full CBC collector in both builds, and
   in ingress two ECC errors of one kind in one cycle and the back editor
   stalling the GCM tag. Targeted runs (`fault_pileup`, `store_full`,
-  `cbc_full`, `ecc_corr`) did not reach them, and the lost event may be out
-  of reach from the ports. They are listed with their reasons in
-  `dv/coverage/cover_missed.tsv`. Unit tests are not included in the
-  coverage figures.
+  `cbc_full`, `ecc_corr`, and `cbc_coll_full`, `fault_lost`, `tag_stall`
+  and `ecc_dual` in both builds where they exist) did not reach them, and
+  the lost event may be out of reach from the ports. They are listed with
+  their reasons in `dv/coverage/cover_missed.tsv`. Unit tests are not
+  included in the coverage figures.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
