@@ -382,19 +382,36 @@ holds a linked descriptor. The replay walker takes a descriptor whose link
 is still pending, or one parked in the same cycle, by its handle. The
 lookup parks at most every other cycle, so at most one link is pending.
 
-``sk_sac_refetch`` holds two refetch slots. When dispatch finds an
-uncorrectable word on a clean line, the slot takes the line, and the
-packet with every later packet of the line that reaches dispatch is parked
-again into the slot's 8-entry queue. The slot asks for a fill of the same
-line, without a victim and without a lease write, and pulses
-``rf_hold_valid`` to ``sk_seq_ing``. When the fill is written, the replay
-walker takes the slot's queue first and the line's park list second. A
-commit-time error report (``seq_cm_unc_valid``) on a clean line starts the
-same refetch; on a dirty line, or when the refetch read fails, the SA
-faults and ``rf_fault_valid`` releases the held commits as refused. A line
-becomes dirty at its first processed packet in egress and its first
-accepted commit in ingress, or at a hard-limit drop. A third error while
-both slots are busy faults its SA.
+``sk_sac_refetch`` holds 13 refetch slots, one per fill slot and five more.
+When dispatch finds an uncorrectable word on a clean line, a free slot takes
+the line, and the packet with every later packet of the line that reaches
+dispatch is parked again into the slot's 8-entry queue. The queues of all
+slots share one register file (``sk_ram_1r1w``, 104 words), read into a head
+register one descriptor at a time. The slot asks for a fill of the same line,
+without a victim and without a lease write, and pulses ``rf_hold_valid`` to
+``sk_seq_ing``. Refetch requests go to ``sk_sac_mem`` like any fill and wait
+while every fill slot is busy. When the fill is written, the replay walker
+takes the slot's queue first and the line's park list second. A commit-time
+error report (``seq_cm_unc_valid``) on a clean line starts the same refetch,
+and waits for a free slot if there is none. On a dirty line, or when the
+refetch read fails, the SA faults and ``rf_fault_valid`` releases the held
+commits as refused. A line becomes dirty at its first processed packet in
+egress and its first accepted commit in ingress, or at a hard-limit drop.
+
+A slot must be free for every read that can still report an error. Dispatch
+admits a context read at most every other cycle, and the read reports its
+error five cycles later, so up to four reads can report after the free count
+was sampled, and one commit report can come on top. ``rf_room`` is
+registered high while at least five slots are free. While two to four are
+free it is high only when no park-list or lookup read was admitted in the
+last six cycles, so dispatch reads one context at a time, and with fewer it
+stays low. Dispatch holds park-list and lookup packets that would read a
+context while ``rf_room`` is low. Re-parked packets and packets of lines
+that are already refetching still pass. The single-read mode keeps the
+lookup queue moving, which the slots that wait for its older hits need. If
+the dispatch pipeline grows, ``RF_REPORT`` and the guard in
+``sk_sac_refetch`` must grow with it. The refetch checker asserts that an
+error on a clean line always finds a free slot.
 
 ``sk_sac_ctl`` to ``sk_sac_mem``:
 

@@ -6,7 +6,8 @@ They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
 R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7. Each row gives the failing case, its severity, the fix and the
+builds added C-1 to C-7. A review of the SA cache added R-7.
+Each row gives the failing case, its severity, the fix and the
 test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
@@ -233,6 +234,20 @@ test or run that covers it. A row whose test does not exist yet says so.
        the module ``sk_sac_plru``.
      - The existing ``test-sac`` and top-level tests, unchanged, before and
        after the split
+   * - R-7
+     - Uncorrectable errors on clean lines of three SAs at once. Only two
+       refetch slots exist, so the third SA faults and its packets drop,
+       although its line could have been fetched again.
+     - high
+     - 13 refetch slots, 8 of which can read at once through the fill
+       slots. A refetch that finds no fill slot waits for one with its
+       packets parked. Dispatch reads contexts freely while 5 slots are
+       free, one at a time while 2 are free, and not at all below that, so
+       every error on a clean line finds a slot. A commit-time error waits
+       for a slot instead of faulting.
+     - ``test-sac`` (``refetch_many``, ten refetches against a 500-cycle
+       memory, of which ten ran at once). The top-level ``ecc_six`` is not
+       in the regression yet.
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front

@@ -619,8 +619,16 @@ A refetch that reads a context with VALID clear, or with the other
 direction, drops the parked packets with reason 0x07 as a fetch does. When
 a refetch fails while packets dispatched before its error are still in
 flight, later packets of the SA drop with reason 0x09 until those packets
-have their dispositions. Two refetches can run at once. An uncorrectable
-word on a third clean line while two run is treated as on a dirty line.
+have their dispositions.
+
+Every clean line with an uncorrectable word is refetched. A refetch holds a
+fill slot only for its read, so at most eight read at once, and a refetch
+that finds every fill slot busy waits for one with its packets parked. The resume
+bound then applies from the cycle its read takes a fill slot. Up to 13
+refetches can be in progress. While more than eight are, packets that read
+a context are dispatched one at a time, and while more than eleven are, they
+wait until a refetch ends, so that every uncorrectable word on a clean line
+finds room for its refetch. Packets of every SA can be delayed then.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -676,8 +684,9 @@ Where requests meet
        would have had without the error
    * - an uncorrectable word on a clean line and a commit of its SA in flight
      - the commit waits for the refetch and is made on the refetched state
-   * - uncorrectable words on clean lines of two SAs
-     - both lines are refetched at once; the order between their SAs is free
+   * - uncorrectable words on clean lines of several SAs
+     - every line is refetched and no SA faults; the order between their SAs
+       is free
    * - an uncorrectable word and an eviction choosing a victim in its set
      - the refetching line is never a victim
    * - a command on an SA whose line is refetching

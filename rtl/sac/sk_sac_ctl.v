@@ -282,6 +282,7 @@ module sk_sac_ctl #(
   wire                     rf_push;
   wire [    SK_LINE_W-1:0] rf_push_line;
   wire                     fr_valid;
+  wire                     rf_room;
   wire                     dsp_fr_take;
   wire [    SK_LINE_W-1:0] fr_line;
   wire                     fr_drop;
@@ -582,6 +583,7 @@ module sk_sac_ctl #(
       .lq_rf         (ln_rf[lq_line]),
       .lq_line       (lq_line),
       .lq_desc       (lq_desc),
+      .rf_room       (rf_room),
       .sn_valid      (sn_valid),
       .dsp_sn_take   (dsp_sn_take),
       .sn_line       (sn_line),
@@ -776,12 +778,14 @@ module sk_sac_ctl #(
       .lk_count        (lk_count),
       .dsp_lq_take     (dsp_lq_take),
       .lq_cache        (lq_cache),
+      .dsp_rp_read     (dsp_rp_take && rp_cache),
       .rf_fill_req     (rf_fill_req),
       .rf_fill_sa      (rf_fill_sa),
       .rf_fill_line    (rf_fill_line),
       .cmd_fill_req    (cmd_fill_req),
       .snap_clear      (snap_clear),
       .mem_fill_ready  (mem_fill_ready),
+      .rf_room         (rf_room),
       .dsp_fd_take     (dsp_fd_take),
       .mem_fd_line     (mem_fd_line),
       .fd_refetch      (fd_refetch),

@@ -32,6 +32,7 @@ module sk_sac_dispatch #(
     input  wire             lq_rf,
     input  wire [      7:0] lq_line,
     input  wire [DSC_W-1:0] lq_desc,
+    input  wire             rf_room,
 
     // Snapshot request, as an eviction or a flush, and a key wipe for an invalidate
     input  wire        sn_valid,
@@ -280,14 +281,14 @@ module sk_sac_dispatch #(
   assign sn_go = can_admit & ~mem_fd_valid & sn_valid & seq_sq_ready;
 
   // Re-parked descriptors go first, then the park lists, then lookup results. A blocked
-  // replay holds everything behind it.
+  // replay holds everything behind it, and so does a shortage of refetch slots.
   assign ctl_sq_qline = fr_valid ? fr_line : (rp_valid ? rp_line : lq_line);
   assign fr_go = can_admit & ~mem_fd_valid & ~sn_valid & fr_valid & credit_ok &
       (~fr_cache | fr_bad | (seq_sq_ready & ~seq_sq_blocked));
   assign rp_go = can_admit & ~mem_fd_valid & ~sn_valid & ~fr_valid & rp_valid & credit_ok &
-      (~rp_cache | rp_bad | (seq_sq_ready & ~seq_sq_blocked));
+      (~rp_cache | rp_bad | (seq_sq_ready & ~seq_sq_blocked & (rf_room | rp_rf)));
   assign lq_go = can_admit & ~mem_fd_valid & ~sn_valid & ~fr_valid & ~rp_valid & lq_valid &
-      credit_ok & (~lq_cache | lq_bad | (seq_sq_ready & ~seq_sq_blocked));
+      credit_ok & (~lq_cache | lq_bad | (seq_sq_ready & ~seq_sq_blocked & (rf_room | lq_rf)));
 
   assign dsp_fd_take = fd_go;
   assign dsp_sn_take = sn_go;

@@ -44,6 +44,7 @@ module sk_sac_refetch #(
     input wire lk_count,
     input wire dsp_lq_take,
     input wire lq_cache,
+    input wire dsp_rp_read,
 
     // Fill request
     output wire        rf_fill_req,
@@ -52,6 +53,9 @@ module sk_sac_refetch #(
     input  wire        cmd_fill_req,
     input  wire        snap_clear,
     input  wire        mem_fill_ready,
+
+    // Room for the refetches that reads at dispatch can still start
+    output reg         rf_room,
 
     // Fill done
     input  wire       dsp_fd_take,
@@ -94,32 +98,46 @@ module sk_sac_refetch #(
   `include "sk_sac_defs.vh"
 
   // Refetch slots. Each holds one line from the uncorrectable read to the end of its
-  // replay, with the descriptors re-parked at dispatch in a short queue of its own.
-  localparam RF_SLOTS = 2;
-  localparam RF_SLOT_W = 1;
+  // replay, with the descriptors re-parked at dispatch in a short queue of its own. A slot
+  // needs a fill slot only for its read, so there are RF_GUARD slots beyond the fill slots.
+  // A context read reports its error RF_REPORT cycles after dispatch admits it, at most
+  // every other cycle. Dispatch reads freely while RF_GUARD slots are free, which covers
+  // four reads in flight and one commit, and one read at a time while two are free.
+  localparam RF_GUARD = 5;
+  localparam RF_REPORT = 5;
+  localparam RF_SLOTS = SK_FILL_SLOTS + RF_GUARD;
+  localparam RF_SLOT_W = 4;
   localparam RF_DEPTH = 8;
   localparam RF_PTR_W = 3;
+  localparam RF_ADDR_W = RF_SLOT_W + RF_PTR_W;
+  localparam RF_FREE_W = 4;
+  localparam [RF_FREE_W-1:0] RF_GUARD_COUNT = RF_GUARD;
+  localparam [RF_FREE_W-1:0] RF_SINGLE_COUNT = 2;
   localparam [2:0] RF_IDLE = 3'd0;
   localparam [2:0] RF_FETCH = 3'd1;
   localparam [2:0] RF_WAIT = 3'd2;
   localparam [2:0] RF_FRONT = 3'd3;
   localparam [2:0] RF_RELEASE = 3'd4;
 
-  reg  [          2:0] rf_phase         [         0:RF_SLOTS-1];
-  reg  [SK_LINE_W-1:0] rf_line          [         0:RF_SLOTS-1];
-  reg  [  SK_SA_W-1:0] rf_sa            [         0:RF_SLOTS-1];
-  reg  [          2:0] rf_lq_wait       [         0:RF_SLOTS-1];
-  reg  [          2:0] rf_settle        [         0:RF_SLOTS-1];
-  reg  [          3:0] rf_swallow       [         0:RF_SLOTS-1];
-  reg  [ RF_PTR_W-1:0] rf_wp            [         0:RF_SLOTS-1];
-  reg  [ RF_PTR_W-1:0] rf_rp            [         0:RF_SLOTS-1];
-  reg  [   RF_PTR_W:0] rf_count         [         0:RF_SLOTS-1];
+  reg  [          2:0] rf_phase         [0:RF_SLOTS-1];
+  reg  [SK_LINE_W-1:0] rf_line          [0:RF_SLOTS-1];
+  reg  [  SK_SA_W-1:0] rf_sa            [0:RF_SLOTS-1];
+  reg  [          2:0] rf_lq_wait       [0:RF_SLOTS-1];
+  reg  [          2:0] rf_settle        [0:RF_SLOTS-1];
+  reg  [          3:0] rf_swallow       [0:RF_SLOTS-1];
+  reg  [ RF_PTR_W-1:0] rf_wp            [0:RF_SLOTS-1];
+  reg  [ RF_PTR_W-1:0] rf_rp            [0:RF_SLOTS-1];
+  reg  [   RF_PTR_W:0] rf_count         [0:RF_SLOTS-1];
   reg  [ RF_SLOTS-1:0] rf_spoiled;
-  reg  [    DSC_W-1:0] rf_front         [0:RF_SLOTS*RF_DEPTH-1];
   reg  [          2:0] lq_hits;
   reg                  cu_pend;
   reg                  df_pend;
   reg  [SK_LINE_W-1:0] df_line;
+  reg                  rd_pend;
+  reg  [RF_SLOT_W-1:0] rd_slot;
+  reg                  hd_valid;
+  reg  [RF_SLOT_W-1:0] hd_slot;
+  reg  [    DSC_W-1:0] hd_desc;
 
   reg  [ RF_SLOTS-1:0] rf_active;
   reg  [ RF_SLOTS-1:0] rf_free;
@@ -130,6 +148,7 @@ module sk_sac_refetch #(
   reg  [ RF_SLOTS-1:0] rf_fd_match;
   reg  [ RF_SLOTS-1:0] rf_wr_match;
   reg  [ RF_SLOTS-1:0] rf_front_ready;
+  reg  [ RF_SLOTS-1:0] rf_out;
   reg  [ RF_SLOTS-1:0] rf_fetch_ready;
   reg  [ RF_SLOTS-1:0] rf_release_ready;
   reg  [RF_SLOT_W-1:0] rf_new_slot;
@@ -137,15 +156,24 @@ module sk_sac_refetch #(
   reg  [RF_SLOT_W-1:0] rf_fetch_slot;
   reg  [RF_SLOT_W-1:0] rf_rel_slot;
   reg  [RF_SLOT_W-1:0] rf_rpk_slot;
+  reg  [RF_FREE_W-1:0] rf_free_count;
+  reg  [RF_REPORT-1:0] read_recent;
+  wire                 read_now;
   wire [          2:0] lq_hits_next;
   wire                 dsp_start;
   wire                 cu_go;
+  wire                 cu_clean;
   wire                 cu_start;
+  wire                 cu_take;
   wire                 cu_fault;
   wire                 df_go;
   wire                 rf_fill_take;
   wire                 rf_fd_take;
   wire                 rf_fd_fail;
+  wire                 rd_go;
+  wire [RF_SLOT_W-1:0] rpk_slot;
+  wire [RF_SLOT_W-1:0] out_slot;
+  wire [    DSC_W-1:0] rd_data;
   wire [    DSC_W-1:0] fr_raw;
 
   // Refetch slot views
@@ -156,6 +184,7 @@ module sk_sac_refetch #(
     rf_fetch_slot = {RF_SLOT_W{1'b0}};
     rf_rel_slot = {RF_SLOT_W{1'b0}};
     rf_rpk_slot = {RF_SLOT_W{1'b0}};
+    rf_free_count = {RF_FREE_W{1'b0}};
     for (k = RF_SLOTS - 1; k >= 0; k = k - 1) begin
       rf_active[k] = (rf_phase[k] != RF_IDLE);
       rf_free[k] = !rf_active[k];
@@ -167,7 +196,9 @@ module sk_sac_refetch #(
       rf_fetch_ready[k] = (rf_phase[k] == RF_FETCH);
       rf_front_ready[k] = (rf_phase[k] == RF_FRONT) && (rf_lq_wait[k] == 3'd0) &&
           (rf_settle[k] == 3'd0) && (rf_count[k] != {(RF_PTR_W + 1) {1'b0}});
+      rf_out[k] = (rd_pend || hd_valid) && (out_slot == k[RF_SLOT_W-1:0]);
       rf_release_ready[k] = (rf_phase[k] == RF_RELEASE) && (rf_swallow[k] == 4'd0);
+      rf_free_count = rf_free_count + {{(RF_FREE_W - 1) {1'b0}}, rf_free[k]};
       if (rf_free[k]) begin
         rf_new_slot = k[RF_SLOT_W-1:0];
       end
@@ -186,19 +217,22 @@ module sk_sac_refetch #(
     end
   end
 
-  // Start a refetch for an uncorrectable read at dispatch on a clean line with a free
-  // slot. Otherwise dispatch faults the SA. A line that is still replaying its own
-  // refetch faults too. A commit accepted in this cycle already makes the line dirty.
+  // Start a refetch for an uncorrectable read at dispatch on a clean line. The guard keeps a
+  // slot free for it. A line that is still replaying its own refetch faults, and so does a
+  // line whose commit is accepted in this cycle, because that makes it dirty.
   assign dsp_start = dsp_unc_valid && !unc_dirty && !unc_bad &&
       !(seq_rel_valid && seq_cv_ok && seq_rel_line == dsp_unc_line) && !(|rf_unc_match) &&
       (|rf_free);
 
   // A commit's uncorrectable read is taken in a cycle without a dispatch start or a failed
-  // refetch. A line whose refetch has not yet been filled needs nothing more.
+  // refetch. A line whose refetch has not yet been filled needs nothing more. A clean line
+  // that finds every slot busy keeps its report until one frees.
   assign cu_go = cu_pend && !dsp_unc_valid && !(rf_fd_take && !fd_good);
-  assign cu_start = cu_go && !(|rf_cu_match) && !cu_dirty && !cu_bad &&
-      !(seq_rel_valid && seq_cv_ok && seq_rel_line == cu_line) && (|rf_free);
-  assign cu_fault = cu_go && !(|rf_cu_waiting) && !cu_start;
+  assign cu_clean = !(|rf_cu_match) && !cu_dirty && !cu_bad &&
+      !(seq_rel_valid && seq_cv_ok && seq_rel_line == cu_line);
+  assign cu_start = cu_go && cu_clean && (|rf_free);
+  assign cu_take = cu_go && (!cu_clean || (|rf_free));
+  assign cu_fault = cu_take && !(|rf_cu_waiting) && !cu_start;
   assign cm_flt_valid = cu_fault && !cu_bad;
 
   assign rf_start_valid = dsp_start || cu_start;
@@ -231,11 +265,31 @@ module sk_sac_refetch #(
 
   assign ctl_wr_swallow = seq_wr_valid && (seq_wr_kind == SAC_WR_LEASE) && (|rf_wr_match);
 
-  // Replay the re-parked descriptors of the first ready slot, as drops when the refetch
-  // failed. Drops release their line count at once.
-  assign fr_valid = |rf_front_ready;
-  assign fr_line = rf_line[rf_fr_slot];
-  assign fr_raw = rf_front[{rf_fr_slot, rf_rp[rf_fr_slot]}];
+  // Read the re-parked descriptors of the first ready slot one at a time into the head.
+  // Dispatch takes at most every other cycle, so a read after each take keeps up.
+  assign rd_go = (|rf_front_ready) && !rd_pend && !hd_valid;
+  assign out_slot = hd_valid ? hd_slot : rd_slot;
+  assign rpk_slot = (rf_start_valid && rf_start_line == dsp_rpk_line) ? rf_new_slot : rf_rpk_slot;
+
+  sk_ram_1r1w #(
+      .DEPTH (RF_SLOTS * RF_DEPTH),
+      .WIDTH (DSC_W),
+      .ADDR_W(RF_ADDR_W)
+  ) u_front_ram (
+      .clk    (clk),
+      .wr_en  (dsp_rpk_valid),
+      .wr_addr({rpk_slot, rf_wp[rpk_slot]}),
+      .wr_data(dsp_rpk_desc),
+      .rd_en  (rd_go),
+      .rd_addr({rf_fr_slot, rf_rp[rf_fr_slot]}),
+      .rd_data(rd_data)
+  );
+
+  // Replay the head, as a drop when the refetch failed. Drops release their line count at
+  // once.
+  assign fr_valid = rd_pend || hd_valid;
+  assign fr_line = rf_line[out_slot];
+  assign fr_raw = hd_valid ? hd_desc : rd_data;
 
   always @(*) begin
     fr_desc = fr_raw;
@@ -249,21 +303,21 @@ module sk_sac_refetch #(
   assign rf_push = (|rf_release_ready) && !(fd_take_bad && !fd_refetch);
   assign rf_push_line = rf_line[rf_rel_slot];
 
+  // Context reads admitted at dispatch, counted whether or not they can start a refetch
+  assign read_now = (dsp_lq_take && lq_cache) || dsp_rp_read;
+
   // Cache hits waiting in the lookup queue
   assign lq_hits_next = lq_hits + {2'd0, lk_count} - {2'd0, dsp_lq_take && lq_cache};
 
+  // Hold the head until dispatch takes it
   always @(posedge clk) begin
-    if (dsp_rpk_valid) begin
-      rf_front[{
-        (rf_start_valid&&rf_start_line==dsp_rpk_line)?rf_new_slot : rf_rpk_slot,
-        rf_wp[(rf_start_valid&&rf_start_line==dsp_rpk_line)?rf_new_slot : rf_rpk_slot]
-      }] <= dsp_rpk_desc;
+    if (rd_pend && !dsp_fr_take) begin
+      hd_desc <= rd_data;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin : p_rf
     integer k;
-    reg [RF_SLOT_W-1:0] push_slot;
     if (!rst_n) begin
       for (k = 0; k < RF_SLOTS; k = k + 1) begin
         rf_phase[k] <= RF_IDLE;
@@ -288,14 +342,37 @@ module sk_sac_refetch #(
       rf_fault_line <= {SK_LINE_W{1'b0}};
       mon_rf_start <= 1'b0;
       mon_rf_sa <= {SK_SA_W{1'b0}};
+      rd_pend <= 1'b0;
+      rd_slot <= {RF_SLOT_W{1'b0}};
+      hd_valid <= 1'b0;
+      hd_slot <= {RF_SLOT_W{1'b0}};
+      rf_room <= 1'b1;
+      read_recent <= {RF_REPORT{1'b0}};
     end else begin
       lq_hits <= lq_hits_next;
+
+      // Let dispatch read freely, one read at a time, or not at all
+      read_recent <= {read_recent[RF_REPORT-2:0], read_now};
+      rf_room <= (rf_free_count >= RF_GUARD_COUNT) ||
+          ((rf_free_count >= RF_SINGLE_COUNT) && !read_now && (read_recent == {RF_REPORT{1'b0}}));
+
+      // Step the head
+      rd_pend <= rd_go;
+      if (rd_go) begin
+        rd_slot <= rf_fr_slot;
+      end
+      if (rd_pend && !dsp_fr_take) begin
+        hd_valid <= 1'b1;
+        hd_slot  <= rd_slot;
+      end else if (dsp_fr_take) begin
+        hd_valid <= 1'b0;
+      end
 
       // Hold a commit's report until it is taken
       if (seq_cm_unc_valid) begin
         cu_pend <= 1'b1;
         cu_line <= seq_cm_unc_line;
-      end else if (cu_go) begin
+      end else if (cu_take) begin
         cu_pend <= 1'b0;
       end
 
@@ -314,7 +391,6 @@ module sk_sac_refetch #(
       mon_rf_start <= rf_start_valid;
       mon_rf_sa <= rf_start_sa;
 
-      push_slot = (rf_start_valid && rf_start_line == dsp_rpk_line) ? rf_new_slot : rf_rpk_slot;
       for (k = 0; k < RF_SLOTS; k = k + 1) begin
         // Step the slot
         case (rf_phase[k])
@@ -341,7 +417,7 @@ module sk_sac_refetch #(
           end
           RF_FRONT: begin
             if (rf_lq_wait[k] == 3'd0 && rf_settle[k] == 3'd0 &&
-                rf_count[k] == {(RF_PTR_W + 1) {1'b0}}) begin
+                rf_count[k] == {(RF_PTR_W + 1) {1'b0}} && !rf_out[k]) begin
               rf_phase[k] <= RF_RELEASE;
             end
           end
@@ -386,15 +462,15 @@ module sk_sac_refetch #(
           rf_wp[k] <= {RF_PTR_W{1'b0}};
           rf_rp[k] <= {RF_PTR_W{1'b0}};
         end
-        if (dsp_rpk_valid && push_slot == k[RF_SLOT_W-1:0]) begin
+        if (dsp_rpk_valid && rpk_slot == k[RF_SLOT_W-1:0]) begin
           rf_wp[k] <= rf_wp[k] + 1'b1;
         end
-        if (dsp_fr_take && rf_fr_slot == k[RF_SLOT_W-1:0]) begin
+        if (rd_go && rf_fr_slot == k[RF_SLOT_W-1:0]) begin
           rf_rp[k] <= rf_rp[k] + 1'b1;
         end
         rf_count[k] <= rf_count[k] +
-            {{RF_PTR_W{1'b0}}, dsp_rpk_valid && push_slot == k[RF_SLOT_W-1:0]} -
-            {{RF_PTR_W{1'b0}}, dsp_fr_take && rf_fr_slot == k[RF_SLOT_W-1:0]};
+            {{RF_PTR_W{1'b0}}, dsp_rpk_valid && rpk_slot == k[RF_SLOT_W-1:0]} -
+            {{RF_PTR_W{1'b0}}, rd_go && rf_fr_slot == k[RF_SLOT_W-1:0]};
       end
     end
   end

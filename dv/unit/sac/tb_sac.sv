@@ -572,6 +572,55 @@ module tb_sac;
     finish_test("refetch_two", e);
   endtask
 
+  task automatic test_refetch_many();
+    int e = errors;
+    int ev0 = sac_events;
+    int r0 = rf_starts;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int most;
+    int line;
+    $display("sac: ten refetches at once against a 500-cycle memory, more than the fill slots");
+    for (int k = 0; k < 10; k++) install(2760 + k);
+    axi.lat_min = 500;
+    axi.lat_max = 500;
+
+    // Keep ten lines clean behind their lease writes, then break one word in each
+    axi.b_hold = 1;
+    for (int k = 0; k < 10; k++) for (int i = 0; i < 4; i++) send(2760 + k);
+    for (int k = 0; k < 10; k++) begin
+      wait_line_state(2760 + k, 2, 20000, $sformatf("SA %0d reaches its lease write", 2760 + k));
+    end
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < 10; k++) begin
+      line = line_of(2760 + k);
+      check(line >= 0 && !u_dut.u_ctl.ln_dirty[line], $sformatf("SA %0d has a clean line",
+                                                               2760 + k));
+      if (line >= 0) break_word(line, k % 5, 1);
+    end
+    axi.b_hold = 0;
+
+    // Count the refetch slots in use while more packets arrive
+    most = 0;
+    for (int i = 0; i < 8000 && (i < 3000 || rf_starts < r0 + 10); i++) begin
+      int busy = 0;
+      for (int s = 0; s < 13; s++) if (u_dut.u_ctl.u_refetch.rf_phase[s] != 0) busy++;
+      if (busy > most) most = busy;
+      if (i % 100 == 50) send(2760 + (i / 100) % 10);
+      @(posedge clk);
+    end
+    $display("sac: %0d refetches, at most %0d at once", rf_starts - r0, most);
+    check(rf_starts - r0 == 10, $sformatf("ten refetches, saw %0d", rf_starts - r0));
+    check(most >= 3, "a third refetch runs beside two others");
+    drain("ten refetches");
+    check(sac_events == ev0, "no fault event for clean lines");
+    for (int i = 0; i < 40; i++) send(2760 + i % 10);
+    drain("after ten refetches");
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("refetch_many", e);
+  endtask
+
   task automatic test_refetch_resume();
     int e = errors;
     int lat_min0 = axi.lat_min;
@@ -1332,6 +1381,7 @@ module tb_sac;
         "refetch": test_refetch();
         "refetch_hits": test_refetch_hits();
         "refetch_two": test_refetch_two();
+        "refetch_many": test_refetch_many();
         "refetch_resume": test_refetch_resume();
         "ecc_dirty": test_ecc_dirty();
         "refetch_error": test_refetch_error();
@@ -1368,6 +1418,7 @@ module tb_sac;
     test_ecc_dirty();
     test_refetch();
     test_refetch_two();
+    test_refetch_many();
     test_refetch_resume();
     test_refetch_error();
     ready_pct = 100;

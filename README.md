@@ -172,8 +172,11 @@ Features not built yet:
 
 Limits of what is built:
 
-- Two refetches can run at once. An uncorrectable error on a third clean
-  line while two run faults that SA, as on a dirty line.
+- Up to 13 refetches can be in progress, 8 of them reading at once. With
+  more than 8 in progress, dispatch reads one context at a time, and with
+  more than 11 it reads none until a refetch ends, so that every
+  uncorrectable error on a clean line finds a refetch slot. Packets of
+  other SAs then wait as well.
 - An egress line is dirty from its first processed packet, so only an
   error found before that packet is refetched; later errors fault the SA,
   as the rule for dirty lines requires.
