@@ -374,6 +374,20 @@ slots. ``sk_seq`` (egress) or ``sk_seq_ing`` (ingress) sits beside
 line. ``sac_evt_lost`` counts SA-fault events that found the command
 block's 8-entry queue full, and ``sk_evt`` adds it to ``EVT_LOST``.
 
+The lookup takes one descriptor every other cycle. A process descriptor
+that misses in a set with no free way goes to the lookup's wait queue
+(``WAIT_DEPTH``, 8 descriptors in flops, oldest at entry 0) and the lookup
+takes the next one. A later descriptor joins the queue too if an entry has
+its SA, or if it misses and an entry has its set. The lookup keeps a
+registered map of the sets that have a free way, built from the line table
+with the command's pinned line taken out. An entry is ready when its set has
+a free way, or when a line has been allocated for its SA since it joined,
+and no older entry has its SA. The oldest ready entry is looked up again,
+alternating with new descriptors. It leaves the queue when its lookup
+completes, and keeps its place if the way was taken meanwhile. The lookup
+takes a new descriptor only while the queue has room, so a full queue holds
+``sac_dsc_ready`` low until an entry leaves.
+
 The lookup writes a parked descriptor into the descriptor RAM in its
 decision cycle, and ``sk_sac_park`` links it into the line's list one cycle
 later from registers, so that the lookup decision does not drive the write

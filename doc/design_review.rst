@@ -6,7 +6,7 @@ They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
 R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7. A review of the SA cache added R-7.
+builds added C-1 to C-7. A review of the SA cache added R-7 and R-9.
 Each row gives the failing case, its severity, the fix and the
 test or run that covers it. A row whose test does not exist yet says so.
 
@@ -248,6 +248,18 @@ test or run that covers it. A row whose test does not exist yet says so.
      - ``test-sac`` (``refetch_many``, ten refetches against a 500-cycle
        memory, of which ten ran at once). The top-level ``ecc_six`` is not
        in the regression yet.
+   * - R-9
+     - Five SAs of one set miss at once against a 500-cycle memory. The
+       fifth finds every way filling, and the lookup stalls every SA behind
+       it for a whole fill, so cached SAs of other sets drop far below
+       90 Gb/s.
+     - high
+     - A wait queue of 8 descriptors in the lookup. A miss with no free way
+       waits there and the lookup goes on. Later packets of a waiting SA,
+       and later misses in a waiting set, queue behind it, so order within
+       an SA is kept. The lookup stalls only while the queue is full.
+     - ``test-sac`` (``set_wait``, including a full queue). The top-level
+       ``set_wait`` is not in the regression yet.
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front

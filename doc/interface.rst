@@ -530,7 +530,21 @@ SA cache
 
 The block caches 256 SA contexts in 64 sets of 4 ways. The set of SA ``i`` is
 ``i mod 64``. A packet whose SA misses waits for its context to be fetched
-while packets of other SAs pass. A context is read with one burst of 8 beats
+while packets of other SAs pass.
+
+A way is in use while it is being fetched or refetched, replays parked
+packets, or has packets between lookup and disposition. A packet that misses
+in a set whose four ways are all in use waits in a wait queue of 8 packets,
+and packets behind it go on. It is looked up again when a way of its set is
+free or its SA has been fetched meanwhile, and it sees the installed state
+of its SA at that lookup. A later packet of the same SA waits behind it, and
+so does a later packet of any SA that misses in the same set. Waiting
+packets are looked up again oldest first, and those of one SA in input
+order. While the wait queue is full, the block looks up no further packet
+until a waiting packet leaves it, and the input backs up as for any other
+stall.
+
+A context is read with one burst of 8 beats
 (egress) or 12 beats (ingress) from its base address. The mutable part is
 written with one burst of 2 beats from offset 0x0C0 (egress) or 6 beats
 (ingress). All writes use AWID 0. A read uses ARID 0 to 7. Read data of

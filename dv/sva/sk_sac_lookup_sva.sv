@@ -8,7 +8,11 @@ module sk_sac_lookup_sva (
     input logic [19:0] fill_data,
     input logic        dsc_valid,
     input logic        dsc_ready,
-    input logic [ 3:0] snap_pending
+    input logic [ 3:0] snap_pending,
+    input logic [ 7:0] wait_valid,
+    input logic        wait_push,
+    input logic        wait_pop,
+    input logic        wait_taken_valid
 );
 
   // A fill request holds until taken
@@ -26,6 +30,17 @@ module sk_sac_lookup_sva (
   a_snap_count :
   assert property (@(posedge clk) disable iff (!rst_n) snap_pending <= 4'd8);
 
+  // Waiting descriptors are packed from entry 0 up
+  a_wait_packed :
+  assert property (@(posedge clk) disable iff (!rst_n) ((wait_valid + 8'd1) & wait_valid) == 8'd0);
+
+  // A descriptor joins the wait queue only with room, and leaves it only from a valid entry
+  a_wait_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> !wait_valid[7]);
+
+  a_wait_pop_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) wait_pop |-> wait_taken_valid);
+
 endmodule
 
 bind sk_sac_lookup sk_sac_lookup_sva u_sk_sac_lookup_sva (
@@ -36,5 +51,9 @@ bind sk_sac_lookup sk_sac_lookup_sva u_sk_sac_lookup_sva (
     .fill_data   ({lk_sa, lk_fill_line}),
     .dsc_valid   (frm_dsc_valid),
     .dsc_ready   (sac_dsc_ready),
-    .snap_pending(snap_pending)
+    .snap_pending(snap_pending),
+    .wait_valid  (wq_valid),
+    .wait_push   (wq_push),
+    .wait_pop    (wq_pop),
+    .wait_taken_valid (wq_valid[lk_wait_idx])
 );

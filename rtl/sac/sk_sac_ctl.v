@@ -193,6 +193,7 @@ module sk_sac_ctl #(
   wire [          SK_LINES-1:0] ln_idle;
   wire [          SK_LINES-1:0] ln_unused;
   wire [          SK_LINES-1:0] ln_unparked;
+  wire [          SK_LINES-1:0] ln_free_all;
 
   // Set views
   wire [     SK_SET_W-1:0] lk_probe_set;
@@ -407,7 +408,10 @@ module sk_sac_ctl #(
   );
 
 
-  // Lookup
+  // Lookup, with the free lines for descriptors waiting for a way
+  assign ln_free_all = (~ln_valid | (ln_idle & ln_unused & ln_unparked & ~ln_wr_busy)) &
+      ~({{(SK_LINES - 1) {1'b0}}, cmd_pin_valid} << cmd_line);
+
   sk_sac_lookup #(
       .DSC_W(DSC_W)
   ) u_lookup (
@@ -444,6 +448,7 @@ module sk_sac_ctl #(
       .ln_set_parked    (ln_set_parked),
       .ln_set_held      (ln_set_held),
       .ln_set_tag       (ln_set_tag),
+      .ln_free_all      (ln_free_all),
       .lk_park          (lk_park),
       .lk_hit_park      (lk_hit_park),
       .lk_hit_line      (lk_hit_line),

@@ -3,7 +3,8 @@
 // The lookup owns the descriptor under decision, the replacement trees and the count of
 // victim snapshots that have not yet reached the memory side as writes.
 module sk_sac_lookup #(
-    parameter DSC_W = 84
+    parameter DSC_W      = 84,
+    parameter WAIT_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -46,6 +47,9 @@ module sk_sac_lookup #(
     input  wire [ 3:0] ln_set_parked,
     input  wire [ 3:0] ln_set_held,
     input  wire [23:0] ln_set_tag,
+
+    // Free lines, for the descriptors waiting for a way
+    input  wire [255:0] ln_free_all,
 
     // Line actions
     output reg         lk_park,
@@ -135,6 +139,33 @@ module sk_sac_lookup #(
   wire    [          2:0] lq_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Descriptors waiting for a way, oldest first
+  localparam WAIT_W = $clog2(WAIT_DEPTH);
+  localparam SETS = 1 << SK_SET_W;
+  localparam [WAIT_DEPTH-1:0] WAIT_ONE = 1;
+
+  reg     [ WAIT_DEPTH-1:0] wq_valid;
+  reg     [ WAIT_DEPTH-1:0] wq_hit;
+  reg     [      DSC_W-1:0] wq_desc       [0:WAIT_DEPTH-1];
+  reg     [   SETS-1:0] set_free_q;
+  reg                       wq_last;
+  reg                       lk_from_wait;
+  reg     [     WAIT_W-1:0] lk_wait_idx;
+  reg     [ WAIT_DEPTH-1:0] wq_ready;
+  reg     [ WAIT_DEPTH-1:0] wq_sa_match;
+  reg     [ WAIT_DEPTH-1:0] wq_set_match;
+  reg     [     WAIT_W-1:0] wq_pick;
+  reg                       wq_push;
+  reg                       wq_return;
+  wire    [ WAIT_DEPTH-1:0] wq_tail;
+  wire    [ WAIT_DEPTH-1:0] wq_shift;
+  wire                      wq_full;
+  wire                      wq_any_ready;
+  wire                      wq_take;
+  wire                      wq_pop;
+  wire    [    SK_SA_W-1:0] wq_pick_sa;
+  wire                      lk_wait_needed;
+
   // Descriptor packing, with the ingress fields above the egress word
   wire [SAC_DSC_W-1:0] eg_desc;
 
@@ -167,13 +198,13 @@ module sk_sac_lookup #(
   assign lk_handle = lk_desc[SAC_DSC_HANDLE_LSB+:SK_HANDLE_W];
   assign lk_process = (lk_desc[SAC_DSC_KIND_LSB+:2] == SK_KIND_PROCESS);
   assign lk_idle = (lk_phase == LK_EMPTY);
-  assign lk_query_sa = (lk_phase == LK_REREAD) ? lk_sa : frm_dsc_sa;
+  assign lk_query_sa = (lk_phase == LK_REREAD) ? lk_sa : (wq_take ? wq_pick_sa : frm_dsc_sa);
   assign probe_map_hit = cmd_map_valid && (cmd_sa == lk_query_sa);
   assign lk_map_hit = cmd_map_valid && (cmd_sa == lk_sa);
 
-  // Probe one set, for a new descriptor or a retry
-  assign lk_probe_set = (lk_phase == LK_REREAD) ? lk_set : frm_dsc_sa[SK_SET_W-1:0];
-  assign probe_tag = (lk_phase == LK_REREAD) ? lk_tag : frm_dsc_sa[SK_SA_W-1:SK_SET_W];
+  // Probe one set, for a new descriptor, a waiting one or a retry
+  assign lk_probe_set = lk_query_sa[SK_SET_W-1:0];
+  assign probe_tag = lk_query_sa[SK_SA_W-1:SK_SET_W];
 
   always @(*) begin
     for (i = 0; i < SK_WAYS; i = i + 1) begin
@@ -236,6 +267,54 @@ module sk_sac_lookup #(
       hit_parks;
   assign lk_hit_line = hit_line;
 
+  // Sets with a free way, a cycle late. A waiting descriptor that finds its way taken again
+  // stays where it is.
+  always @(posedge clk or negedge rst_n) begin : p_set_free
+    integer set;
+    if (!rst_n) begin
+      set_free_q <= {SETS{1'b0}};
+    end else begin
+      for (set = 0; set < SETS; set = set + 1) begin
+        set_free_q[set] <= |ln_free_all[SK_WAYS*set+:SK_WAYS];
+      end
+    end
+  end
+
+  // Take the oldest waiting descriptor whose set has a free way or whose SA has been
+  // allocated since it joined. A descriptor never passes an older one of its SA.
+  always @(*) begin : p_wait_views
+    integer k;
+    integer j;
+    wq_pick = {WAIT_W{1'b0}};
+    for (k = WAIT_DEPTH - 1; k >= 0; k = k - 1) begin
+      wq_sa_match[k] = wq_valid[k] && (wq_desc[k][SAC_DSC_SA_LSB+:SK_SA_W] == lk_sa);
+      wq_set_match[k] = wq_valid[k] && (wq_desc[k][SAC_DSC_SA_LSB+:SK_SET_W] == lk_set);
+      wq_ready[k] = wq_valid[k] &&
+          (set_free_q[wq_desc[k][SAC_DSC_SA_LSB+:SK_SET_W]] || wq_hit[k]);
+      for (j = 0; j < k; j = j + 1) begin
+        if (wq_valid[j] && (wq_desc[j][SAC_DSC_SA_LSB+:SK_SA_W] ==
+                            wq_desc[k][SAC_DSC_SA_LSB+:SK_SA_W])) begin
+          wq_ready[k] = 1'b0;
+        end
+      end
+      if (wq_ready[k]) begin
+        wq_pick = k[WAIT_W-1:0];
+      end
+    end
+  end
+
+  assign wq_full = wq_valid[WAIT_DEPTH-1];
+  assign wq_any_ready = |wq_ready;
+  assign wq_pick_sa = wq_desc[wq_pick][SAC_DSC_SA_LSB+:SK_SA_W];
+
+  // Alternate between the wait queue and new descriptors while both are ready
+  assign wq_take = run_q && (lk_phase == LK_EMPTY) && wq_any_ready && !wq_last;
+
+  // A new descriptor waits behind any waiting one of its SA, and a miss behind any of its
+  // set. A waiting descriptor that misses again with no free way returns to its place.
+  assign lk_wait_needed = lk_process && !lk_from_wait &&
+      ((|wq_sa_match) || (!lk_any_hit && ((|wq_set_match) || !(|lk_freev))));
+
   // Lookup decision. A result is pushed only when the queue has room, because a
   // waiting decision can change as the line state moves on.
   always @(*) begin
@@ -250,8 +329,13 @@ module sk_sac_lookup #(
     lk_line = hit_line;
     lk_fill_req = 1'b0;
     lk_snap_req = 1'b0;
+    wq_push = 1'b0;
+    wq_return = 1'b0;
     if (lk_phase == LK_DECIDE) begin
-      if (!lk_process) begin
+      if (lk_wait_needed) begin
+        wq_push = 1'b1;
+        lk_done = 1'b1;
+      end else if (!lk_process) begin
         lq_push = lq_in_ready;
         lk_done = lq_in_ready;
       end else if (lk_any_hit && hit_fresh && hit_parks) begin
@@ -277,8 +361,10 @@ module sk_sac_lookup #(
         lq_push_cache = 1'b1;
         lk_count = lq_in_ready;
         lk_done = lq_in_ready;
-      end else if (lk_any_hit || !(|lk_freev)) begin
+      end else if (lk_any_hit) begin
         lk_reread = 1'b1;
+      end else if (!(|lk_freev)) begin
+        wq_return = 1'b1;
       end else begin
         lk_line = vic_line;
         // Take the victim's snapshot before the fill, so the fill always lands later.
@@ -296,7 +382,9 @@ module sk_sac_lookup #(
   end
 
   assign dsc_take = frm_dsc_valid & sac_dsc_ready;
-  assign sac_dsc_ready = run_q && (lk_phase == LK_EMPTY);
+  // Take a new descriptor only while the wait queue has room for it
+  assign sac_dsc_ready = run_q && (lk_phase == LK_EMPTY) && !wq_take && !wq_full;
+  assign wq_pop = lk_from_wait && lk_done;
 
   assign lk_fill_line = vic_line;
   assign snap_clear = (snap_pending == 4'd0);
@@ -334,19 +422,25 @@ module sk_sac_lookup #(
       lk_flt <= 1'b0;
       lk_snap_done <= 1'b0;
       snap_pending <= 4'd0;
+      wq_last <= 1'b0;
+      lk_from_wait <= 1'b0;
+      lk_wait_idx <= {WAIT_W{1'b0}};
     end else begin
       run_q <= 1'b1;
 
       // Step the lookup phase
       case (lk_phase)
         LK_EMPTY: begin
-          if (dsc_take) begin
+          if (wq_take) begin
+            lk_desc  <= wq_desc[wq_pick];
+            lk_phase <= LK_DECIDE;
+          end else if (dsc_take) begin
             lk_desc  <= in_desc;
             lk_phase <= LK_DECIDE;
           end
         end
         LK_DECIDE: begin
-          if (lk_done) begin
+          if (lk_done || wq_return) begin
             lk_phase <= LK_EMPTY;
           end else if (lk_reread) begin
             lk_phase <= LK_REREAD;
@@ -357,8 +451,19 @@ module sk_sac_lookup #(
         end
       endcase
 
+      // Note where the descriptor came from, and give new descriptors the next turn
+      if (lk_phase == LK_EMPTY) begin
+        wq_last <= wq_take;
+      end
+      if (wq_take) begin
+        lk_from_wait <= 1'b1;
+        lk_wait_idx  <= wq_pick;
+      end else if (dsc_take) begin
+        lk_from_wait <= 1'b0;
+      end
+
       // Sample the set at acceptance and at every retry, and follow a command's map change
-      if (dsc_take || lk_phase == LK_REREAD) begin
+      if (dsc_take || wq_take || lk_phase == LK_REREAD) begin
         lk_hitv <= probe_hitv;
         lk_freev <= ln_probe_free;
         lk_validv <= ln_probe_valid;
@@ -380,5 +485,49 @@ module sk_sac_lookup #(
           {3'd0, seq_snap_fail};
     end
   end
+
+  // Append at the tail, or close the gap behind a descriptor that has left
+  assign wq_tail = {wq_valid[WAIT_DEPTH-2:0], 1'b1} & ~wq_valid;
+  assign wq_shift = {WAIT_DEPTH{wq_pop}} & ~((WAIT_ONE << lk_wait_idx) - WAIT_ONE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_valid <= {WAIT_DEPTH{1'b0}};
+      wq_hit   <= {WAIT_DEPTH{1'b0}};
+    end else if (wq_push) begin
+      wq_valid <= wq_valid | wq_tail;
+      wq_hit   <= wq_hit & ~wq_tail;
+    end else if (wq_pop) begin
+      wq_valid <= (wq_valid & ~wq_shift) | ({1'b0, wq_valid[WAIT_DEPTH-1:1]} & wq_shift);
+      wq_hit <= (wq_hit & ~wq_shift) | ({1'b0, wq_hit[WAIT_DEPTH-1:1]} & wq_shift) |
+          ({WAIT_DEPTH{lk_alloc}} & wq_sa_match & ~wq_shift) |
+          ({1'b0, {(WAIT_DEPTH - 1) {lk_alloc}} & wq_sa_match[WAIT_DEPTH-1:1]} & wq_shift);
+    end else if (wq_return) begin
+      wq_hit[lk_wait_idx] <= 1'b0;
+    end else if (lk_alloc) begin
+      wq_hit <= wq_hit | wq_sa_match;
+    end
+  end
+
+  genvar gk;
+  generate
+    for (gk = 0; gk < WAIT_DEPTH; gk = gk + 1) begin : g_wait
+      wire [DSC_W-1:0] next_desc;
+
+      if (gk == WAIT_DEPTH - 1) begin : g_last
+        assign next_desc = lk_desc;
+      end else begin : g_inner
+        assign next_desc = wq_desc[gk+1];
+      end
+
+      always @(posedge clk) begin
+        if (wq_push && wq_tail[gk]) begin
+          wq_desc[gk] <= lk_desc;
+        end else if (wq_shift[gk]) begin
+          wq_desc[gk] <= next_desc;
+        end
+      end
+    end
+  endgenerate
 
 endmodule

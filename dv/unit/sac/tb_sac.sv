@@ -962,6 +962,67 @@ module tb_sac;
     finish_test("rate", e);
   endtask
 
+  // Five SAs of set 30 miss at once beside cached SAs of other sets, then the fifth SA
+  // fills the wait queue
+  task automatic test_set_wait();
+    int e = errors;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int set_sa[5];
+    int most;
+    int others;
+    int jobs0;
+    $display("sac: misses on a set with every way busy wait beside other traffic");
+    for (int k = 0; k < 5; k++) begin
+      set_sa[k] = 30 + 64 * (40 + k);
+      install(set_sa[k]);
+    end
+    for (int sa = 0; sa < 8; sa++) install(3000 + sa);
+    for (int i = 0; i < 32; i++) send(3000 + i % 8);
+    drain("set wait warm");
+    axi.lat_min = 500;
+    axi.lat_max = 500;
+
+    // Cached SAs keep their jobs coming while the fifth SA waits
+    for (int k = 0; k < 5; k++) for (int i = 0; i < 2; i++) send(set_sa[k]);
+    most = 0;
+    others = 0;
+    for (int i = 0; i < 1500; i++) begin
+      int waiting = $countones(u_dut.u_ctl.u_lookup.wq_valid);
+      if (waiting > most) most = waiting;
+      if (waiting > 0 && u_dut.mon_dsp_valid && u_dut.mon_dsp_sa >= 3000) others++;
+      if (i % 4 == 0 && i < 1200) send(3000 + (i / 4) % 8);
+      @(posedge clk);
+    end
+    $display("sac: at most %0d descriptors waited, %0d cached jobs meanwhile", most, others);
+    check(most >= 2, "both descriptors of the fifth SA wait for a way");
+    check(others >= 100, "cached SAs pass the waiting descriptors");
+    drain("set wait");
+
+    // Fill the wait queue from five new SAs of the set, so that the lookup stalls until a
+    // way frees
+    for (int k = 0; k < 5; k++) begin
+      set_sa[k] = 30 + 64 * (45 + k);
+      install(set_sa[k]);
+    end
+    jobs0 = model.jobs;
+    for (int k = 0; k < 4; k++) for (int i = 0; i < 2; i++) send(set_sa[k]);
+    for (int i = 0; i < 12; i++) send(set_sa[4]);
+    for (int i = 0; i < 16; i++) send(3000 + i % 8);
+    most = 0;
+    for (int i = 0; i < 3000 && model.jobs - jobs0 < 36; i++) begin
+      int waiting = $countones(u_dut.u_ctl.u_lookup.wq_valid);
+      if (waiting > most) most = waiting;
+      @(posedge clk);
+    end
+    $display("sac: at most %0d descriptors waited with the queue full", most);
+    check(most == 8, "the wait queue fills");
+    drain("set wait full");
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("set_wait", e);
+  endtask
+
   task automatic test_stall();
     int e = errors;
     $display("sac: job output held, then released");
@@ -1382,6 +1443,7 @@ module tb_sac;
         "refetch_hits": test_refetch_hits();
         "refetch_two": test_refetch_two();
         "refetch_many": test_refetch_many();
+        "set_wait": test_set_wait();
         "refetch_resume": test_refetch_resume();
         "ecc_dirty": test_ecc_dirty();
         "refetch_error": test_refetch_error();
@@ -1406,6 +1468,7 @@ module tb_sac;
     test_evict();
     test_rate();
     test_stall();
+    test_set_wait();
     ready_pct = 70;
     gap_pct = 10;
     test_cmd_traffic();

@@ -183,9 +183,12 @@ Limits of what is built:
 - Ingress commits are in order, so while a commit waits for a refetch every
   commit behind it waits too (about 540 cycles), and the back editor backs
   up meanwhile.
-- The lookup stalls at the head of the line when every way of a set is busy,
-  and a fill after an eviction waits for every pending snapshot, not only
-  its own SA's.
+- A miss in a set whose four ways are all busy waits in the lookup's wait
+  queue of 8 descriptors while other SAs pass. Later packets of its SA, and
+  later misses in its set, join the queue behind it. When the queue is full
+  the lookup stalls until a way of a waiting set frees. The lookup also
+  stalls while all 8 fill slots are busy, and a fill after an eviction
+  waits for every pending snapshot, not only its own SA's.
 - Near 2^64 - 1 an egress SA writes the saturated LEASE again for every
   packet, because fewer than 32,768 numbers always remain below it.
 - In ingress the hard lifetime is checked at dispatch and counted at commit,
