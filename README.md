@@ -81,24 +81,37 @@ registers are specified in `doc/interface.rst`. The unit connections are in
 ## Building and testing
 
 You need Verilator 5.052, slang, Yosys, SymbiYosys with Yices, eqy, a C++
-compiler, the OpenSSL development headers and Python 3. The test command
-is:
+compiler, ccache, the OpenSSL development headers and Python 3. The test
+command is:
 
-    make venv && make -j6 lint test elab coverage formal && MUTANT_JOBS=6 make mutants
+    make venv && make -k -j$(nproc) lint test elab coverage formal mutants
 
 `make venv` installs scapy and cryptography into `build/venv` for the Python
-checks.
+checks. Because every step runs in one make, each top-level testbench is
+built once and its runs serve both `make test` and `make coverage`, and the
+planted-fault copies fill the cores that the other steps leave idle. `-k`
+lets every step finish and report after a failure. When ccache is installed,
+Verilator's C++ compiles are cached in `build/ccache`, so a planted-fault
+copy recompiles only the files that its fault changes.
+
+CI runs `.ci/run` on a fresh clone. It installs the Debian packages, runs
+the test command and ends with a line `ci: N passed, N failed` over its
+seven steps (Verilator lint, slang lint, test, elab, coverage, formal and
+mutants). It exits non-zero when any step fails. CI must finish within 120
+minutes on a machine that may have only 2 cores, and the job counts follow
+`nproc`.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both builds. Waivers, each with its reason, are in `rtl/lint/waivers.vlt`. |
-| `make test` | Unit tests (including the CBC engine, the CBC pool and the HMAC pad-state unit), the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. |
+| `make test` | Unit tests (including the CBC engine, the CBC pool and the HMAC pad-state unit), the reference-model self-tests and the egress and ingress top-level regressions, all self-checking on fixed seeds. The RAM models return random data whenever the macros leave read data undefined. The top-level testbenches are built with coverage, and each run keeps its data file. |
 | `make elab` | Yosys elaboration of both builds, rejecting latches, combinational loops and undriven or multiply driven nets. |
-| `make coverage` | Line and branch coverage of the RTL from 40 top-level runs of both builds, per unit and in total against 90%, with the exclusions of `dv/coverage/exclusions.tsv` (each with its reason) and the cover points of `dv/coverage/cover_points.tsv`. A figure below target or a missed cover point is printed, and fails the target only with `COVERAGE_STRICT=1`. |
+| `make coverage` | Line and branch coverage of the RTL from every top-level run of both builds that is not a known failure, per unit and in total against 90%, with the exclusions of `dv/coverage/exclusions.tsv` (each with its reason) and the cover points of `dv/coverage/cover_points.tsv`. It fails on a figure below 90%, on a missed cover point that `dv/coverage/cover_missed.tsv` does not list with its reason, and on a listed point that is hit. |
 | `make formal` | SymbiYosys proofs of `dv/formal` at small sizes (FIFO order and loss, page ownership, command order, SA table contents and lookups, CBC collector order). |
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
-| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
+| `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, one make job per row, each on a copy of the RTL against the smallest test that catches it. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
+| `make layout LAYOUT_UNIT=<module>` | One unit through the ASAP7 reference flow to detailed routing (outside CI), with its own configuration and SDC from `syn/layout`, then setup and hold WNS and TNS at both corners, DRC violations, core area, utilization, macros and power. `make layout-report` prints the same for every unit in `syn/layout`. |
 
 ## Measured results
 
@@ -214,6 +227,15 @@ Limits of what is built:
   a cycle ahead, and registering the command's SA compare for the park
   queue, are the next changes. Every unit but `sk_sac` has positive slack
   in its own `make synth-unit` run.
+- A whole build cannot be placed and routed on the project machines. The
+  builds have about 1.8 to 2.1 million cells, and the machines have 24 GB,
+  route about 30,000 cells an hour, and need about 18 GB for 60,000 cells
+  on ASAP7. Layout is therefore run unit by unit (`make layout`), and the
+  floorplan of the full egress build has not been run.
+- No unit has been laid out to the end yet. The `sk_lkp` run (`make layout
+  LAYOUT_UNIT=sk_lkp`) had finished its floorplan but not placement and
+  routing, and `sk_evt` and `sk_cbh_eng` have not been laid out, so there
+  are no routed two-corner figures.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
@@ -241,6 +263,16 @@ Limits of the tests:
   when it has left `m_axis_pkt`. Sequence numbers and host memory are
   correct. Either the GCM release moves to the back editor as for CBC, or
   the specification states the dispatch as the release point.
+- `cmd_fence` (egress seed 67, ingress seed 66) fails and is listed as a
+  known failure. Both outputs are held for 10,000 cycles with three packets
+  of a busy SA inside, and an install, invalidate or uninstall of that SA
+  must not complete before those packets have left. Egress GCM SAs complete
+  about 400 cycles after the command, and in ingress every SA, GCM or CBC,
+  completes once the packets have committed.
+- `ecc_six` (ingress seed 67) fails and is listed as a known failure. Six
+  clean lines are broken within 20 cycles and only two refetches run at
+  once, so the other four SAs fault and drop their packets with reason
+  0x09, where the test expects every SA to resume.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
@@ -248,8 +280,9 @@ Limits of the tests:
   in ingress two ECC errors of one kind in one cycle and the back editor
   stalling the GCM tag. Targeted runs (`fault_pileup`, `store_full`,
   `cbc_full`, `ecc_corr`) did not reach them, and the lost event may be out
-  of reach from the ports. Unit tests are not included in the coverage
-  figures.
+  of reach from the ports. They are listed with their reasons in
+  `dv/coverage/cover_missed.tsv`. Unit tests are not included in the
+  coverage figures.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
