@@ -133,6 +133,8 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Ingress, N = 1,500 bytes, 10% misses, 500-cycle memory | at least 90 Gb/s for cached SAs | 97.4 Gb/s (M = 55.43), the most this traffic allows at the input | `make test` (`perf_miss`, ingress) |
 | Egress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 540 cycles, against a fill latency of 1,056 | `make test` (`ecc_clean`) |
 | Ingress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 547 cycles, against a fill latency of 1,059 | `make test` (`ecc_clean`, ingress) |
+| Ingress resume after uncorrectable errors on six clean lines within 20 cycles | each at most its fill latency plus 64 cycles | 547 to 665 cycles, against fill latencies of 1,060 to 1,521 | `make test` (`ecc_six`, ingress) |
+| Ingress, N = 1,500 bytes, cached SAs while 5 uncached SAs of one set miss, 500-cycle memory | at least 90 Gb/s | 107.9 Gb/s (M = 50.06) | `make test` (`set_wait`, ingress) |
 | Egress CBC, N = 1,500 bytes, AES-256 | at least 24 Gb/s | 26.6 Gb/s (M = 202.93) | `make test` (`cbc_perf`) |
 | Egress CBC, N = 1,500 bytes, AES-128 | reported | 26.6 Gb/s (M = 203.04) | `make test` (`cbc_perf`) |
 | Ingress CBC, N = 1,500 bytes, AES-256 | at least 24 Gb/s | 27.0 Gb/s (M = 200.3) | `make test` (`cbc_perf`, ingress) |
@@ -269,10 +271,6 @@ Limits of the tests:
   must not complete before those packets have left. Egress GCM SAs complete
   about 400 cycles after the command, and in ingress every SA, GCM or CBC,
   completes once the packets have committed.
-- `ecc_six` (ingress seed 67) fails and is listed as a known failure. Six
-  clean lines are broken within 20 cycles and only two refetches run at
-  once, so the other four SAs fault and drop their packets with reason
-  0x09, where the test expects every SA to resume.
 
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
