@@ -747,8 +747,7 @@ module tb_sac_ing;
     int processed[int];
     int faulted[int];
     int next_seq[int];
-    int dropped_sa;
-    $display("sac_ing: a third clean-line error while two refetches run faults its SA");
+    $display("sac_ing: a third clean-line error refetches beside two others");
     axi.lat_min = 500;
     axi.lat_max = 500;
     axi.b_max = 1;
@@ -767,7 +766,7 @@ module tb_sac_ing;
     axi.b_hold = 0;
     wait_jobs(12, "jobs of the three SAs");
 
-    // Two SAs are refetched and keep their numbers, one faults
+    // Every SA is refetched and keeps its numbers
     foreach (job_q[i]) begin
       job_t j = job_q[i];
       if (j.kind == KIND_PROCESS) begin
@@ -776,30 +775,19 @@ module tb_sac_ing;
         next_seq[j.sa]++;
         processed[j.sa]++;
       end else begin
-        check(j.rsn == RSN_SA_FAULTED, $sformatf("SA %0d dropped with reason %02h", j.sa, j.rsn));
+        check(0, $sformatf("SA %0d dropped with reason %02h", j.sa, j.rsn));
         faulted[j.sa]++;
       end
     end
     job_q.delete();
-    dropped_sa = -1;
     foreach (sas[k]) begin
-      if (faulted[sas[k]] == 4 && processed[sas[k]] == 0) begin
-        dropped_sa = sas[k];
-      end else begin
-        check(processed[sas[k]] == 4, $sformatf("SA %0d: %0d of 4 processed", sas[k],
-                                                processed[sas[k]]));
-      end
+      check(processed[sas[k]] == 4, $sformatf("SA %0d: %0d of 4 processed", sas[k],
+                                              processed[sas[k]]));
     end
-    check(dropped_sa >= 0, "one SA drops all its packets with reason 09");
-    check(rf_starts - r0 == 2, $sformatf("refetches %0d, expected 2", rf_starts - r0));
-
-    // The faulted SA's later packets count only if their dispatch read the bad word
-    check(unc_count - u0 >= 3 && unc_count - u0 <= 6, $sformatf(
-          "uncorrectable count %0d, expected 3 to 6", unc_count - u0));
+    check(rf_starts - r0 == 3, $sformatf("refetches %0d, expected 3", rf_starts - r0));
+    check(unc_count - u0 == 3, $sformatf("uncorrectable count %0d, expected 3", unc_count - u0));
     repeat (20) @(posedge clk);
-    check(sac_events - ev0 == 1 && last_fault_sa == dropped_sa, $sformatf(
-          "fault events %0d for SA %0d, expected 1 for SA %0d", sac_events - ev0, last_fault_sa,
-          dropped_sa));
+    check(sac_events == ev0, $sformatf("fault events %0d, expected none", sac_events - ev0));
     axi.lat_min = lat_min0;
     axi.lat_max = lat_max0;
     axi.b_max = b_max0;
