@@ -246,8 +246,7 @@ test or run that covers it. A row whose test does not exist yet says so.
        every error on a clean line finds a slot. A commit-time error waits
        for a slot instead of faulting.
      - ``test-sac`` (``refetch_many``, ten refetches against a 500-cycle
-       memory, of which ten ran at once) and ``ecc_six`` (ingress). The
-       egress ``ecc_six`` has not been run.
+       memory, of which ten ran at once) and ``ecc_six`` in both builds
    * - R-9
      - Five SAs of one set miss at once against a 500-cycle memory. The
        fifth finds every way filling, and the lookup stalls every SA behind
@@ -259,7 +258,7 @@ test or run that covers it. A row whose test does not exist yet says so.
        and later misses in a waiting set, queue behind it, so order within
        an SA is kept. The lookup stalls only while the queue is full.
      - ``test-sac`` (``set_wait``, including a full queue) and ``set_wait``
-       (ingress). The egress ``set_wait`` has not been run.
+       in both builds
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front

@@ -133,6 +133,8 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Ingress, N = 1,500 bytes, 10% misses, 500-cycle memory | at least 90 Gb/s for cached SAs | 97.4 Gb/s (M = 55.43), the most this traffic allows at the input | `make test` (`perf_miss`, ingress) |
 | Egress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 540 cycles, against a fill latency of 1,056 | `make test` (`ecc_clean`) |
 | Ingress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 547 cycles, against a fill latency of 1,059 | `make test` (`ecc_clean`, ingress) |
+| Egress resume after uncorrectable errors on six clean lines within 20 cycles | each at most its fill latency plus 64 cycles | 540 to 707 cycles, against fill latencies of 1,056 to 1,576 | `make test` (`ecc_six`) |
+| Egress, N = 1,500 bytes, cached SAs while 5 uncached SAs of one set miss, 500-cycle memory | at least 90 Gb/s | 108.5 Gb/s (M = 49.76) | `make test` (`set_wait`) |
 | Ingress resume after uncorrectable errors on six clean lines within 20 cycles | each at most its fill latency plus 64 cycles | 547 to 665 cycles, against fill latencies of 1,060 to 1,521 | `make test` (`ecc_six`, ingress) |
 | Ingress, N = 1,500 bytes, cached SAs while 5 uncached SAs of one set miss, 500-cycle memory | at least 90 Gb/s | 107.9 Gb/s (M = 50.06) | `make test` (`set_wait`, ingress) |
 | Egress CBC, N = 1,500 bytes, AES-256 | at least 24 Gb/s | 26.6 Gb/s (M = 202.93) | `make test` (`cbc_perf`) |
