@@ -380,6 +380,20 @@ slots. ``sk_seq`` (egress) or ``sk_seq_ing`` (ingress) sits beside
 line. ``sac_evt_lost`` counts SA-fault events that found the command
 block's 8-entry queue full, and ``sk_evt`` adds it to ``EVT_LOST``.
 
+The lookup takes one descriptor every other cycle. A process descriptor
+that misses in a set with no free way goes to the lookup's wait queue
+(``WAIT_DEPTH``, 8 descriptors in flops, oldest at entry 0) and the lookup
+takes the next one. A later descriptor joins the queue too if an entry has
+its SA, or if it misses and an entry has its set. The lookup keeps a
+registered map of the sets that have a free way, built from the line table
+with the command's pinned line taken out. An entry is ready when its set has
+a free way, or when a line has been allocated for its SA since it joined,
+and no older entry has its SA. The oldest ready entry is looked up again,
+alternating with new descriptors. It leaves the queue when its lookup
+completes, and keeps its place if the way was taken meanwhile. The lookup
+takes a new descriptor only while the queue has room, so a full queue holds
+``sac_dsc_ready`` low until an entry leaves.
+
 The lookup writes a parked descriptor into the descriptor RAM in its
 decision cycle, and ``sk_sac_park`` links it into the line's list one cycle
 later from registers, so that the lookup decision does not drive the write
@@ -388,19 +402,36 @@ holds a linked descriptor. The replay walker takes a descriptor whose link
 is still pending, or one parked in the same cycle, by its handle. The
 lookup parks at most every other cycle, so at most one link is pending.
 
-``sk_sac_refetch`` holds two refetch slots. When dispatch finds an
-uncorrectable word on a clean line, the slot takes the line, and the
-packet with every later packet of the line that reaches dispatch is parked
-again into the slot's 8-entry queue. The slot asks for a fill of the same
-line, without a victim and without a lease write, and pulses
-``rf_hold_valid`` to ``sk_seq_ing``. When the fill is written, the replay
-walker takes the slot's queue first and the line's park list second. A
-commit-time error report (``seq_cm_unc_valid``) on a clean line starts the
-same refetch; on a dirty line, or when the refetch read fails, the SA
-faults and ``rf_fault_valid`` releases the held commits as refused. A line
-becomes dirty at its first processed packet in egress and its first
-accepted commit in ingress, or at a hard-limit drop. A third error while
-both slots are busy faults its SA.
+``sk_sac_refetch`` holds 13 refetch slots, one per fill slot and five more.
+When dispatch finds an uncorrectable word on a clean line, a free slot takes
+the line, and the packet with every later packet of the line that reaches
+dispatch is parked again into the slot's 8-entry queue. The queues of all
+slots share one register file (``sk_ram_1r1w``, 104 words), read into a head
+register one descriptor at a time. The slot asks for a fill of the same line,
+without a victim and without a lease write, and pulses ``rf_hold_valid`` to
+``sk_seq_ing``. Refetch requests go to ``sk_sac_mem`` like any fill and wait
+while every fill slot is busy. When the fill is written, the replay walker
+takes the slot's queue first and the line's park list second. A commit-time
+error report (``seq_cm_unc_valid``) on a clean line starts the same refetch,
+and waits for a free slot if there is none. On a dirty line, or when the
+refetch read fails, the SA faults and ``rf_fault_valid`` releases the held
+commits as refused. A line becomes dirty at its first processed packet in
+egress and its first accepted commit in ingress, or at a hard-limit drop.
+
+A slot must be free for every read that can still report an error. Dispatch
+admits a context read at most every other cycle, and the read reports its
+error five cycles later, so up to four reads can report after the free count
+was sampled, and one commit report can come on top. ``rf_room`` is
+registered high while at least five slots are free. While two to four are
+free it is high only when no park-list or lookup read was admitted in the
+last six cycles, so dispatch reads one context at a time, and with fewer it
+stays low. Dispatch holds park-list and lookup packets that would read a
+context while ``rf_room`` is low. Re-parked packets and packets of lines
+that are already refetching still pass. The single-read mode keeps the
+lookup queue moving, which the slots that wait for its older hits need. If
+the dispatch pipeline grows, ``RF_REPORT`` and the guard in
+``sk_sac_refetch`` must grow with it. The refetch checker asserts that an
+error on a clean line always finds a free slot.
 
 ``sk_sac_ctl`` to ``sk_sac_mem``:
 

@@ -6,9 +6,10 @@ They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
 R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7, and a review of the pool's size added R-10. Each
-row gives the failing case, its severity, the fix and the test or run that
-covers it. A row whose test does not exist yet says so.
+builds added C-1 to C-7. A review of the SA cache added R-7 and R-9,
+and a review of the pool's size added R-10. Each row gives the failing
+case, its severity, the fix and the test or run that covers it. A row whose
+test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -234,6 +235,31 @@ covers it. A row whose test does not exist yet says so.
        the module ``sk_sac_plru``.
      - The existing ``test-sac`` and top-level tests, unchanged, before and
        after the split
+   * - R-7
+     - Uncorrectable errors on clean lines of three SAs at once. Only two
+       refetch slots exist, so the third SA faults and its packets drop,
+       although its line could have been fetched again.
+     - high
+     - 13 refetch slots, 8 of which can read at once through the fill
+       slots. A refetch that finds no fill slot waits for one with its
+       packets parked. Dispatch reads contexts freely while 5 slots are
+       free, one at a time while 2 are free, and not at all below that, so
+       every error on a clean line finds a slot. A commit-time error waits
+       for a slot instead of faulting.
+     - ``test-sac`` (``refetch_many``, ten refetches against a 500-cycle
+       memory, of which ten ran at once) and ``ecc_six`` in both builds
+   * - R-9
+     - Five SAs of one set miss at once against a 500-cycle memory. The
+       fifth finds every way filling, and the lookup stalls every SA behind
+       it for a whole fill, so cached SAs of other sets drop far below
+       90 Gb/s.
+     - high
+     - A wait queue of 8 descriptors in the lookup. A miss with no free way
+       waits there and the lookup goes on. Later packets of a waiting SA,
+       and later misses in a waiting set, queue behind it, so order within
+       an SA is kept. The lookup stalls only while the queue is full.
+     - ``test-sac`` (``set_wait``, including a full queue) and ``set_wait``
+       in both builds
    * - R-10
      - Every CBC job carried the 1,920-bit round-key schedule from dispatch
        through the distributor, and each engine held two copies, so the

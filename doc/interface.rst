@@ -530,7 +530,21 @@ SA cache
 
 The block caches 256 SA contexts in 64 sets of 4 ways. The set of SA ``i`` is
 ``i mod 64``. A packet whose SA misses waits for its context to be fetched
-while packets of other SAs pass. A context is read with one burst of 8 beats
+while packets of other SAs pass.
+
+A way is in use while it is being fetched or refetched, replays parked
+packets, or has packets between lookup and disposition. A packet that misses
+in a set whose four ways are all in use waits in a wait queue of 8 packets,
+and packets behind it go on. It is looked up again when a way of its set is
+free or its SA has been fetched meanwhile, and it sees the installed state
+of its SA at that lookup. A later packet of the same SA waits behind it, and
+so does a later packet of any SA that misses in the same set. Waiting
+packets are looked up again oldest first, and those of one SA in input
+order. While the wait queue is full, the block looks up no further packet
+until a waiting packet leaves it, and the input backs up as for any other
+stall.
+
+A context is read with one burst of 8 beats
 (egress) or 12 beats (ingress) from its base address. The mutable part is
 written with one burst of 2 beats from offset 0x0C0 (egress) or 6 beats
 (ingress). All writes use AWID 0. A read uses ARID 0 to 7. Read data of
@@ -619,8 +633,16 @@ A refetch that reads a context with VALID clear, or with the other
 direction, drops the parked packets with reason 0x07 as a fetch does. When
 a refetch fails while packets dispatched before its error are still in
 flight, later packets of the SA drop with reason 0x09 until those packets
-have their dispositions. Two refetches can run at once. An uncorrectable
-word on a third clean line while two run is treated as on a dirty line.
+have their dispositions.
+
+Every clean line with an uncorrectable word is refetched. A refetch holds a
+fill slot only for its read, so at most eight read at once, and a refetch
+that finds every fill slot busy waits for one with its packets parked. The resume
+bound then applies from the cycle its read takes a fill slot. Up to 13
+refetches can be in progress. While more than eight are, packets that read
+a context are dispatched one at a time, and while more than eleven are, they
+wait until a refetch ends, so that every uncorrectable word on a clean line
+finds room for its refetch. Packets of every SA can be delayed then.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~
@@ -676,8 +698,9 @@ Where requests meet
        would have had without the error
    * - an uncorrectable word on a clean line and a commit of its SA in flight
      - the commit waits for the refetch and is made on the refetched state
-   * - uncorrectable words on clean lines of two SAs
-     - both lines are refetched at once; the order between their SAs is free
+   * - uncorrectable words on clean lines of several SAs
+     - every line is refetched and no SA faults; the order between their SAs
+       is free
    * - an uncorrectable word and an eviction choosing a victim in its set
      - the refetching line is never a victim
    * - a command on an SA whose line is refetching

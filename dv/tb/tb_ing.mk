@@ -33,7 +33,7 @@ TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_
 # Runs of TB_ING_RUNS that fail on the present RTL, reported without failing test-top-ing.
 # ecc_dual counts a read of the state and the window with one corrected word each as two
 # corrections, as it reads the specification, and the build counts it as one.
-TB_ING_KNOWN_FAIL ?= cmd_fence.66 ecc_six.67 flush_traffic.69 flush_race.70 flush_fault.71 ecc_dual.74
+TB_ING_KNOWN_FAIL ?= cmd_fence.66 flush_traffic.69 flush_race.70 flush_fault.71 ecc_dual.74
 
 TB_ING_PLUSARGS ?=
 TB_ING_ARGS_random := +PACKETS=1200

@@ -193,6 +193,7 @@ module sk_sac_ctl #(
   wire [          SK_LINES-1:0] ln_idle;
   wire [          SK_LINES-1:0] ln_unused;
   wire [          SK_LINES-1:0] ln_unparked;
+  wire [          SK_LINES-1:0] ln_free_all;
 
   // Set views
   wire [     SK_SET_W-1:0] lk_probe_set;
@@ -282,6 +283,7 @@ module sk_sac_ctl #(
   wire                     rf_push;
   wire [    SK_LINE_W-1:0] rf_push_line;
   wire                     fr_valid;
+  wire                     rf_room;
   wire                     dsp_fr_take;
   wire [    SK_LINE_W-1:0] fr_line;
   wire                     fr_drop;
@@ -406,7 +408,10 @@ module sk_sac_ctl #(
   );
 
 
-  // Lookup
+  // Lookup, with the free lines for descriptors waiting for a way
+  assign ln_free_all = (~ln_valid | (ln_idle & ln_unused & ln_unparked & ~ln_wr_busy)) &
+      ~({{(SK_LINES - 1) {1'b0}}, cmd_pin_valid} << cmd_line);
+
   sk_sac_lookup #(
       .DSC_W(DSC_W)
   ) u_lookup (
@@ -443,6 +448,7 @@ module sk_sac_ctl #(
       .ln_set_parked    (ln_set_parked),
       .ln_set_held      (ln_set_held),
       .ln_set_tag       (ln_set_tag),
+      .ln_free_all      (ln_free_all),
       .lk_park          (lk_park),
       .lk_hit_park      (lk_hit_park),
       .lk_hit_line      (lk_hit_line),
@@ -582,6 +588,7 @@ module sk_sac_ctl #(
       .lq_rf         (ln_rf[lq_line]),
       .lq_line       (lq_line),
       .lq_desc       (lq_desc),
+      .rf_room       (rf_room),
       .sn_valid      (sn_valid),
       .dsp_sn_take   (dsp_sn_take),
       .sn_line       (sn_line),
@@ -776,12 +783,14 @@ module sk_sac_ctl #(
       .lk_count        (lk_count),
       .dsp_lq_take     (dsp_lq_take),
       .lq_cache        (lq_cache),
+      .dsp_rp_read     (dsp_rp_take && rp_cache),
       .rf_fill_req     (rf_fill_req),
       .rf_fill_sa      (rf_fill_sa),
       .rf_fill_line    (rf_fill_line),
       .cmd_fill_req    (cmd_fill_req),
       .snap_clear      (snap_clear),
       .mem_fill_ready  (mem_fill_ready),
+      .rf_room         (rf_room),
       .dsp_fd_take     (dsp_fd_take),
       .mem_fd_line     (mem_fd_line),
       .fd_refetch      (fd_refetch),

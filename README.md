@@ -133,6 +133,10 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Ingress, N = 1,500 bytes, 10% misses, 500-cycle memory | at least 90 Gb/s for cached SAs | 97.4 Gb/s (M = 55.43), the most this traffic allows at the input | `make test` (`perf_miss`, ingress) |
 | Egress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 540 cycles, against a fill latency of 1,056 | `make test` (`ecc_clean`) |
 | Ingress resume after an uncorrectable error on a clean line | at most the fill latency plus 64 cycles | 547 cycles, against a fill latency of 1,059 | `make test` (`ecc_clean`, ingress) |
+| Egress resume after uncorrectable errors on six clean lines within 20 cycles | each at most its fill latency plus 64 cycles | 540 to 707 cycles, against fill latencies of 1,056 to 1,576 | `make test` (`ecc_six`) |
+| Egress, N = 1,500 bytes, cached SAs while 5 uncached SAs of one set miss, 500-cycle memory | at least 90 Gb/s | 108.5 Gb/s (M = 49.76) | `make test` (`set_wait`) |
+| Ingress resume after uncorrectable errors on six clean lines within 20 cycles | each at most its fill latency plus 64 cycles | 547 to 665 cycles, against fill latencies of 1,060 to 1,521 | `make test` (`ecc_six`, ingress) |
+| Ingress, N = 1,500 bytes, cached SAs while 5 uncached SAs of one set miss, 500-cycle memory | at least 90 Gb/s | 107.9 Gb/s (M = 50.06) | `make test` (`set_wait`, ingress) |
 | Egress CBC, N = 1,500 bytes, AES-256 | at least 24 Gb/s | 26.6 Gb/s (M = 202.93) | `make test` (`cbc_perf`) |
 | Egress CBC, N = 1,500 bytes, AES-128 | reported | 26.6 Gb/s (M = 203.04) | `make test` (`cbc_perf`) |
 | Ingress CBC, N = 1,500 bytes, AES-256 | at least 24 Gb/s | 27.0 Gb/s (M = 200.3) | `make test` (`cbc_perf`, ingress) |
@@ -185,17 +189,23 @@ Features not built yet:
 
 Limits of what is built:
 
-- Two refetches can run at once. An uncorrectable error on a third clean
-  line while two run faults that SA, as on a dirty line.
+- Up to 13 refetches can be in progress, 8 of them reading at once. With
+  more than 8 in progress, dispatch reads one context at a time, and with
+  more than 11 it reads none until a refetch ends, so that every
+  uncorrectable error on a clean line finds a refetch slot. Packets of
+  other SAs then wait as well.
 - An egress line is dirty from its first processed packet, so only an
   error found before that packet is refetched; later errors fault the SA,
   as the rule for dirty lines requires.
 - Ingress commits are in order, so while a commit waits for a refetch every
   commit behind it waits too (about 540 cycles), and the back editor backs
   up meanwhile.
-- The lookup stalls at the head of the line when every way of a set is busy,
-  and a fill after an eviction waits for every pending snapshot, not only
-  its own SA's.
+- A miss in a set whose four ways are all busy waits in the lookup's wait
+  queue of 8 descriptors while other SAs pass. Later packets of its SA, and
+  later misses in its set, join the queue behind it. When the queue is full
+  the lookup stalls until a way of a waiting set frees. The lookup also
+  stalls while all 8 fill slots are busy, and a fill after an eviction
+  waits for every pending snapshot, not only its own SA's.
 - Near 2^64 - 1 an egress SA writes the saturated LEASE again for every
   packet, because fewer than 32,768 numbers always remain below it.
 - In ingress the hard lifetime is checked at dispatch and counted at commit,
@@ -266,12 +276,6 @@ Limits of the tests:
   must not complete before those packets have left. Egress GCM SAs complete
   about 400 cycles after the command, and in ingress every SA, GCM or CBC,
   completes once the packets have committed.
-- `ecc_six` (egress seed 68, ingress seed 67) fails and is listed as a
-  known failure. Six clean lines are broken within 20 cycles and only two
-  refetches run at once, so the other SAs fault and drop their packets with
-  reason 0x09, where the test expects every SA to resume. In egress the
-  run then stops on the `a_under_lease` assertion of `sk_seq`, about 4,500
-  cycles after the faults of SAs 102 and 103.
 - `flush_traffic`, `flush_race` and `flush_fault` (ingress seeds 69 to 71)
   fail and are listed as known failures, because the ingress build answers
   flush with status 0x01. They check the ingress flush against the egress
