@@ -353,7 +353,18 @@ pulses ``frm_rel_valid`` one cycle later with the line at the head of that
 queue (``frm_rel_line``). ``sk_sac`` lowers the line's dispatched count then,
 not at dispatch, so a command on the SA waits until its packets have left.
 The back editor never drops a pool packet, so every pool job ends in exactly
-one release, in dispatch order. The editor emits ``m_axis_pkt`` and
+one release, in dispatch order.
+
+The back editor also reports every job's disposition to ``sk_sac`` as a
+pulse ``frm_disp_valid``, with ``frm_disp_pool`` set for a pool job.
+``sk_frm_back_disp`` holds one entry per planned job (path, packet
+expected, record expected) in a 32-entry queue, and retires the oldest
+entry once its packet's last beat and its record have been taken. Packets
+leave in planning order and so do records, but a record can pass an earlier
+packet. The module therefore counts packet ends and record handshakes ahead
+of the entries and hands them to the oldest entry that needs them. Planning
+stops while the queue is full. Every job yields exactly one pulse, drops and
+exceptions included, and the pulses of each path come in dispatch order. The editor emits ``m_axis_pkt`` and
 one record per drop or exception through ``frm_rec_valid``, ``evt_rec_ready``,
 ``frm_rec_data[63:0]``. It keeps the 16-bit IPv4 identification counter.
 
@@ -443,6 +454,29 @@ Commands (``sk_evt`` to ``sk_sac``)
 ``evt_cmd_sa[11:0]``, ``evt_cmd_tag[7:0]``. Completion is a pulse
 ``sac_cmd_done``, ``sac_cmd_done_tag``, ``sac_cmd_done_status``,
 ``sac_cmd_done_op``, ``sac_cmd_done_sa``.
+
+``sk_sac_cmd`` fences commands behind dispositions. It counts the jobs taken
+from the job queue by path (a CBC process job goes to the pool, every other
+job to the GCM stream) and the back editor's ``frm_disp_valid`` pulses by
+path, in 16-bit counters. An install, invalidate or uninstall, and a flush
+in ingress, copies both job counts once its line has settled, and acts only
+when both disposition counts have reached the copy. Both paths are in order
+from the job queue to the back editor, so a count that reaches the copy
+means that every earlier job of that path has its disposition. A line's
+dispatched count is lowered no earlier than the cycle its job is taken, so
+a settled line has no job of its SA left before the job queue's output, and
+the copy covers every packet of the SA dispatched before the command. If
+the line leaves the settled state before the fence is met, the copy is
+taken again. A command whose SA is not cached, or whose line was taken by
+another SA, copies the counts when it finds that and completes once they
+are reached.
+
+The fence counts jobs of every SA, so a command can also wait for earlier
+packets of other SAs. It never stops traffic, and eviction does not use it.
+An egress GCM line is still released when its job is taken, so a victim
+waits for nothing but its dispatch. Drops of an SA that is not installed
+carry no line count. One that is still between lookup and the job queue's
+output when the command copies the counts is not waited for.
 
 Events (to ``sk_evt``, pulses)
 ------------------------------

@@ -5,9 +5,9 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
-R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7. Each row gives the failing case, its severity, the fix and the
-test or run that covers it. A row whose test does not exist yet says so.
+R-1 to R-5, and a later code review added R-6. A review of the plan that
+connects the CBC pool to both builds added C-1 to C-7. Each row gives the
+failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +233,23 @@ test or run that covers it. A row whose test does not exist yet says so.
        the module ``sk_sac_plru``.
      - The existing ``test-sac`` and top-level tests, unchanged, before and
        after the split
+   * - R-6
+     - A command completes before the packets it waits for have their
+       dispositions. With both outputs held, an install of a cached egress
+       GCM SA completed about 440 cycles after it started while the SA's
+       earlier packets were still in the hold buffer, because a GCM job
+       releases its line when it leaves dispatch. In ingress a command
+       waited for commits, not deliveries.
+     - medium
+     - The back editors report each job's disposition, in dispatch order
+       per path (``sk_frm_back_disp``). An install, invalidate or uninstall
+       copies the count of jobs taken per path once its line has settled,
+       and acts and completes only when the dispositions reach that copy.
+       The GCM line release stays at dispatch, so eviction waits no longer.
+     - ``install_held`` (egress, now passing), ``cmd_fence`` (both builds,
+       GCM and CBC SAs, outputs held for 10,000 cycles), ``cbc_inval``, and
+       the fence and disposition assertions of the ``sk_sac_cmd`` and
+       ``sk_frm_back_disp`` checkers
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front
@@ -257,8 +274,8 @@ test or run that covers it. A row whose test does not exist yet says so.
        delay), ``test-back`` (each release one cycle after its pool
        packet's last beat, in order), and ``cbc_inval`` (egress), which
        expects every earlier packet of the SA out before the done event.
-       GCM packets still release their line at dispatch, and
-       ``install_held`` fails on that and is listed as a known failure
+       GCM packets still release their line at dispatch, and R-6 covers
+       the command's wait for them
    * - C-3
      - Egress. The IPv6 UDP checksum summed an 8-byte IV and a tag that
        arrives after the data, which is wrong for a CBC packet.

@@ -1009,13 +1009,10 @@ it (ICV, trailer checks, dummies and replays found at the commit), but not
 across the two groups. In egress every packet that enters the pool is
 delivered, so the records of a CBC SA keep input order.
 
-A CBC packet counts as dispatched until its disposition is final. In egress
-that is the cycle after its last beat is taken on ``m_axis_pkt``. An
-install, invalidate or uninstall of its SA waits for that, so when you read
-the command-done event in egress, every packet of the SA that was
-dispatched before the command has left the block. Packets of the SA
-that are not yet dispatched when the command starts park as for any other
-command, and use the context fetched after it.
+Commands wait for CBC packets as they do for GCM packets (see "Commands
+and events"). Packets of the SA that are not yet dispatched when the
+command starts park as for any other command, and use the context fetched
+after it.
 
 The pool takes one packet into its ring at a time, in dispatch order, and
 the front editor sends packets in dispatch order. When CBC packets arrive
@@ -1086,9 +1083,22 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 0x05
      - SA table insert: the key already has an entry, which is kept
 
-A command holds up only packets of its own SA, and those packets never
-delay the command. Packets of other SAs keep flowing while it waits. A
-command on an SA that is not cached completes at once.
+A command holds up only packets of its own SA. Packets of other SAs keep
+flowing while it waits, and packets of its SA that arrive after it never
+delay it.
+
+An install, invalidate or uninstall acts on the line, and completes, only
+after every packet of its SA that was dispatched before it has its
+disposition. A delivered packet has its disposition when its last beat has
+been taken on ``m_axis_pkt``, a dropped packet when its record has been
+taken on ``m_axis_rec``, and an exception when both have been taken. This
+holds in both builds and for GCM and CBC SAs alike. In ingress a commit is
+not enough, because the packet must also have left. When you read the
+command-done event, every such packet has therefore left the block. The
+block tracks dispositions in dispatch order, so a command can also wait for
+earlier packets of other SAs, and it waits while you hold ``m_axis_pkt`` or
+``m_axis_rec`` low. A command on an SA that is not cached waits only for
+these dispositions.
 
 An install sets the installed bit and clears the fault at once. If the SA is
 cached, its line then stops taking packets. Packets of the SA that reach
@@ -1113,8 +1123,8 @@ faulted and the parked packets drop with reason 0x09.
 An uninstall clears the installed bit at once, so later packets of the SA
 drop as not installed. They drop in input order behind any packets of the SA
 that are still parked, which are processed as usual. The uninstall waits
-until the SA's line has no dispatched packet, no parked packet and no fetch,
-replay or lease write in flight. It then writes the line back with the exact
+until the earlier packets have their dispositions and the SA's line has no
+parked packet and no fetch, replay or lease write in flight. It then writes the line back with the exact
 number and CHECKED_OUT clear, frees the line and completes after the write's
 B response. A line that holds a fault is freed without a write-back.
 

@@ -23,6 +23,7 @@ rtl/cbh/sk_cbh_eng_sha.v
 rtl/cbh/sk_cbh_ring.v
 rtl/evt/sk_evt.v
 rtl/frm/sk_frm_back.v
+rtl/frm/sk_frm_back_disp.v
 rtl/frm/sk_frm_back_emit.v
 rtl/frm/sk_frm_back_hdr.v
 rtl/frm/sk_frm_back_merge.v

@@ -23,6 +23,7 @@ rtl/cbh/sk_cbh_eng_aes.v
 rtl/cbh/sk_cbh_eng_sha.v
 rtl/cbh/sk_cbh_ring.v
 rtl/evt/sk_evt.v
+rtl/frm/sk_frm_back_disp.v
 rtl/frm/sk_frm_back_ing.v
 rtl/frm/sk_frm_back_ing_chk.v
 rtl/frm/sk_frm_back_ing_emit.v

@@ -10,7 +10,7 @@
 # Run from a mutant copy, where gold/ holds the original file.
 
 [gold]
-read_verilog -sv -I rtl/include rtl/common/sk_fifo.v rtl/frm/sk_frm_back_ing_emit.v gold/sk_frm_back_ing_rel.v
+read_verilog -sv -I rtl/include rtl/common/sk_fifo.v rtl/frm/sk_frm_back_disp.v rtl/frm/sk_frm_back_ing_emit.v gold/sk_frm_back_ing_rel.v
 prep -flatten -top sk_frm_back_ing_rel
 memory_map
 opt_clean -purge
@@ -19,7 +19,7 @@ sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
 setundef -init -zero
 
 [gate]
-read_verilog -sv -I rtl/include rtl/common/sk_fifo.v rtl/frm/sk_frm_back_ing_emit.v rtl/frm/sk_frm_back_ing_rel.v
+read_verilog -sv -I rtl/include rtl/common/sk_fifo.v rtl/frm/sk_frm_back_disp.v rtl/frm/sk_frm_back_ing_emit.v rtl/frm/sk_frm_back_ing_rel.v
 prep -flatten -top sk_frm_back_ing_rel
 memory_map
 opt_clean -purge

@@ -409,7 +409,7 @@ class sk_stress_tests extends sk_tests;
       if (sa != busy_sas[0] && sa != busy_sas[1]) quiet_sas.push_back(sa);
     end
     count = 0;
-    for (int i = 0; i < 640; i++) begin
+    for (int i = 0; i < 960; i++) begin
       if (i % 16 == 1) begin
         env.send(env.gen.valid(1, 1500), busy_sas[(i/16)%2]);
       end else begin

@@ -28,6 +28,8 @@ module sk_frm_back #(
     input  wire [  7:0] job_line,
     output wire         frm_rel_valid,
     output wire [  7:0] frm_rel_line,
+    output wire         frm_disp_valid,
+    output wire         frm_disp_pool,
     input  wire         frm_fe_tap_valid,
     input  wire [255:0] frm_fe_tdata,
     input  wire [ 31:0] frm_fe_tkeep,
@@ -76,6 +78,7 @@ module sk_frm_back #(
   localparam HDR_DEPTH = 8;
   localparam BODY_DEPTH = 8;
   localparam REC_DEPTH = 8;
+  localparam DISP_DEPTH = 32;
   localparam TAGWAIT_DEPTH = 16;
   localparam CLEAR_W = 320;
   localparam TPL_W = 352;
@@ -462,10 +465,12 @@ module sk_frm_back #(
   wire [ 3:0] rec_count;
   reg         plan_valid_p1;
   reg  [15:0] dsum_p1;
+  wire [ 5:0] disp_count;
   wire [ 1:0] plan_inflight = {1'b0, plan_valid_p1} + {1'b0, item_valid_r2};
   assign plan_go = running && done_bits[plan_slot] &&
       (({1'b0, hdr_count} + {3'b000, plan_inflight}) < HDR_DEPTH) &&
-      (({1'b0, rec_count} + {3'b000, plan_inflight}) < REC_DEPTH);
+      (({1'b0, rec_count} + {3'b000, plan_inflight}) < REC_DEPTH) &&
+      (({1'b0, disp_count} + {5'd0, plan_inflight}) < DISP_DEPTH);
 
   // Track the planned job
   always @(posedge clk or negedge rst_n) begin
@@ -761,6 +766,24 @@ module sk_frm_back #(
       pool_done <= pkt_end && pool_flag;
     end
   end
+
+  // Report each job's disposition in order, marked by path
+  sk_frm_back_disp #(
+      .DEPTH(DISP_DEPTH),
+      .CNT_W(6)
+  ) u_disp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .item_valid    (item_valid_r2),
+      .item_pool     (pool_r2),
+      .item_pkt      (hdr_push),
+      .item_rec      (rec_push),
+      .item_count    (disp_count),
+      .pkt_end       (pkt_end),
+      .rec_take      (frm_rec_valid && evt_rec_ready),
+      .frm_disp_valid(frm_disp_valid),
+      .frm_disp_pool (frm_disp_pool)
+  );
 
   // Sink the fields the egress editor ignores
   wire unused_ok = &{

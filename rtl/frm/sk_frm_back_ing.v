@@ -64,7 +64,9 @@ module sk_frm_back_ing (
     output wire [ 31:0] m_axis_pkt_tuser,
     output wire         frm_rec_valid,
     input  wire         evt_rec_ready,
-    output wire [ 63:0] frm_rec_data
+    output wire [ 63:0] frm_rec_data,
+    output wire         frm_disp_valid,
+    output wire         frm_disp_pool
 );
 
   `include "sk_defs.vh"
@@ -477,6 +479,7 @@ module sk_frm_back_ing (
   wire head_process = (head_kind == SK_KIND_PROCESS);
   reg dec_valid_d1;
   reg dec_process_d1;
+  reg dec_pool_d1;
   reg [7:0] dec_fail_d1;
   reg [RES_W-1:0] dec_res_d1;
   wire [QUEUE_CNT_W-1:0] pend_count;
@@ -506,6 +509,7 @@ module sk_frm_back_ing (
     if (dec_go) begin
       dec_res_d1     <= res_head;
       dec_process_d1 <= head_process;
+      dec_pool_d1    <= head_cbc;
       if (!head_process) begin
         dec_fail_d1 <= SK_RSN_NONE;
       end else if (!head_ok) begin
@@ -590,6 +594,7 @@ module sk_frm_back_ing (
       .item_valid       (dec_valid_d1),
       .item_count       (pend_count),
       .item_kind        (d1_kind),
+      .item_pool        (dec_pool_d1),
       .item_fail        (dec_fail_d1),
       .item_dummy       (d1_dummy),
       .item_hold_beats  (d1_hold_beats),
@@ -626,7 +631,9 @@ module sk_frm_back_ing (
       .m_axis_pkt_tuser (m_axis_pkt_tuser),
       .frm_rec_valid    (frm_rec_valid),
       .evt_rec_ready    (evt_rec_ready),
-      .frm_rec_data     (frm_rec_data)
+      .frm_rec_data     (frm_rec_data),
+      .frm_disp_valid   (frm_disp_valid),
+      .frm_disp_pool    (frm_disp_pool)
   );
 
   // Sink the job fields this editor does not need and the queue readies the credits cover

@@ -6,6 +6,7 @@ module sk_frm_back_ing_rel (
     input  wire         item_valid,
     output wire [  4:0] item_count,
     input  wire [  1:0] item_kind,
+    input  wire         item_pool,
     input  wire [  7:0] item_fail,
     input  wire         item_dummy,
     input  wire [  8:0] item_hold_beats,
@@ -42,7 +43,9 @@ module sk_frm_back_ing_rel (
     output wire [ 31:0] m_axis_pkt_tuser,
     output wire         frm_rec_valid,
     input  wire         evt_rec_ready,
-    output wire [ 63:0] frm_rec_data
+    output wire [ 63:0] frm_rec_data,
+    output wire         frm_disp_valid,
+    output wire         frm_disp_pool
 );
 
   `include "sk_defs.vh"
@@ -55,13 +58,14 @@ module sk_frm_back_ing_rel (
   localparam EMIT_DEPTH = 4;
   localparam RDCMD_DEPTH = 8;
   localparam REC_DEPTH = 8;
+  localparam DISP_DEPTH = 32;
   localparam BODY_DEPTH = 8;
   localparam QUEUE_CNT_W = 5;
   localparam BEATS_W = SK_BI_BEATS_W;
 
   // Word widths of the queues
   localparam RES_W = 2 + 8 + 1 + 3 * BEATS_W + 5 + 2 + 1 + 8 + SK_BI_WORD_W + 16 + 16 + 8 + 16;
-  localparam PEND_W = RES_W + 8 + 14 + 12 + 16;
+  localparam PEND_W = RES_W + 1 + 8 + 14 + 12 + 16;
   localparam EMIT_W = HDR_W + 32 + 2 + 2 * BEATS_W + 5 + 1 + 8 + SK_BI_WORD_W + 16;
   localparam RDCMD_W = 1 + 2 * BEATS_W;
 
@@ -78,6 +82,7 @@ module sk_frm_back_ing_rel (
   // Queue decided items for their verdicts
   wire [PEND_W-1:0] pend_in = {
     item_kind,
+    item_pool,
     item_fail,
     item_dummy,
     item_hold_beats,
@@ -145,6 +150,7 @@ module sk_frm_back_ing_rel (
 
   // Unpack the oldest undisposed item
   wire [             1:0] ph_kind;
+  wire                    ph_pool;
   wire [             7:0] ph_fail;
   wire                    ph_dummy;
   wire [     BEATS_W-1:0] ph_hold_beats;
@@ -166,6 +172,7 @@ module sk_frm_back_ing_rel (
 
   assign {
     ph_kind,
+    ph_pool,
     ph_fail,
     ph_dummy,
     ph_hold_beats,
@@ -197,9 +204,11 @@ module sk_frm_back_ing_rel (
       REC_DEPTH[QUEUE_CNT_W:0];
   wire rdcmd_room = ({1'b0, rdcmd_count} + {{QUEUE_CNT_W{1'b0}}, rel_valid_r1}) <
       RDCMD_DEPTH[QUEUE_CNT_W:0];
+  wire [5:0] disp_count;
+  wire disp_room = ({1'b0, disp_count} + {6'd0, rel_valid_r1}) < DISP_DEPTH;
   wire ph_process = (ph_kind == SK_KIND_PROCESS);
   wire rel_go = running && pend_valid && (!ph_process || verdict_valid) && emit_room && rec_room &&
-      rdcmd_room;
+      rdcmd_room && disp_room;
 
   assign pend_pop    = rel_go;
   assign verdict_pop = rel_go && ph_process;
@@ -239,6 +248,7 @@ module sk_frm_back_ing_rel (
 
   // Register the disposition while the header ring is read
   reg r1_deliver;
+  reg r1_pool;
   reg r1_rec_need;
   reg r1_rdcmd_need;
   reg [63:0] r1_rec;
@@ -267,6 +277,7 @@ module sk_frm_back_ing_rel (
   always @(posedge clk) begin
     if (rel_go) begin
       r1_deliver    <= deliver;
+      r1_pool       <= ph_pool;
       r1_rec_need   <= !deliver || (ph_kind == SK_KIND_EXCEPTION);
       r1_rdcmd_need <= (ph_hold_beats != {BEATS_W{1'b0}});
       r1_rec        <= rec_word;
@@ -490,6 +501,23 @@ module sk_frm_back_ing_rel (
       .m_axis_pkt_tuser (m_axis_pkt_tuser)
   );
 
+  // Report each item's disposition in order, marked by path
+  sk_frm_back_disp #(
+      .DEPTH(DISP_DEPTH),
+      .CNT_W(6)
+  ) u_disp (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .item_valid    (rel_valid_r1),
+      .item_pool     (r1_pool),
+      .item_pkt      (r1_deliver),
+      .item_rec      (r1_rec_need),
+      .item_count    (disp_count),
+      .pkt_end       (m_axis_pkt_tvalid && m_axis_pkt_tready && m_axis_pkt_tlast),
+      .rec_take      (frm_rec_valid && evt_rec_ready),
+      .frm_disp_valid(frm_disp_valid),
+      .frm_disp_pool (frm_disp_pool)
+  );
 
   // Sink the queue readies, which the credits make redundant
   wire unused_ok = &{

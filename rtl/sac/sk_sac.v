@@ -62,6 +62,10 @@ module sk_sac #(
     input wire frm_rel_valid,
     input wire [7:0] frm_rel_line,
 
+    // Dispositions at the back editor, by path
+    input wire frm_disp_valid,
+    input wire frm_disp_pool,
+
     // Commit requests and verdicts, ingress only
     input wire frm_cm_valid,
     output wire seq_cm_ready,
@@ -342,6 +346,8 @@ module sk_sac #(
       .seq_cv_ok          (seq_cv_ok),
       .seq_renew_valid    (seq_renew_valid),
       .seq_renew_line     (seq_renew_line),
+      .frm_disp_valid     (frm_disp_valid),
+      .frm_disp_pool      (frm_disp_pool),
       .rf_hold_valid      (rf_hold_valid),
       .rf_hold_line       (rf_hold_line),
       .seq_cm_unc_valid   (seq_cm_unc_valid),

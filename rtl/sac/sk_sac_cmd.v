@@ -66,6 +66,12 @@ module sk_sac_cmd #(
     input  wire mem_fill_ready,
     input  wire snap_clear,
 
+    // Jobs taken from dispatch and dispositions at the back editor, by path
+    input wire job_take,
+    input wire job_pool,
+    input wire frm_disp_valid,
+    input wire frm_disp_pool,
+
     // Writes toward host memory
     input wire        wr_take,
     input wire [ 1:0] wr_kind,
@@ -103,8 +109,12 @@ module sk_sac_cmd #(
   localparam [3:0] CMD_WBD = 4'd6;
   localparam [3:0] CMD_RELEASE = 4'd7;
   localparam [3:0] CMD_DONE = 4'd8;
+  localparam [3:0] CMD_FENCE = 4'd9;
 
   localparam TAG_W = SK_SA_W - SK_SET_W;
+
+  // Job counts, wide enough that jobs in flight never reach half the range
+  localparam FENCE_W = 16;
 
   // Fault event queue
   localparam FQ_DEPTH = 8;
@@ -127,6 +137,20 @@ module sk_sac_cmd #(
   wire    [     SAC_CNT_W-1:0] cmd_keep_now;
   reg     [               7:0] wr_issue_cnt;
   reg     [               7:0] wr_done_cnt;
+  reg     [       FENCE_W-1:0] job_gcm_cnt;
+  reg     [       FENCE_W-1:0] job_pool_cnt;
+  reg     [       FENCE_W-1:0] disp_gcm_cnt;
+  reg     [       FENCE_W-1:0] disp_pool_cnt;
+  reg     [       FENCE_W-1:0] fence_gcm;
+  reg     [       FENCE_W-1:0] fence_pool;
+  reg                          fence_armed;
+  reg                          cmd_fenced;
+  wire    [       FENCE_W-1:0] fence_gcm_left;
+  wire    [       FENCE_W-1:0] fence_pool_left;
+  wire                         fence_arm;
+  wire                         fence_drop;
+  wire                         cmd_fence_used;
+  wire                         cmd_ready;
 
   reg     [       SK_SA_W-1:0] fq_mem            [0:FQ_DEPTH-1];
   reg     [      FQ_PTR_W-1:0] fq_wp;
@@ -218,6 +242,19 @@ module sk_sac_cmd #(
   assign cmd_settled = cmd_line_idle && !cmd_line_wr_busy && (cmd_is_flush || cmd_line_unused) &&
       (cmd_keeps_list || cmd_line_unparked);
 
+  // Every command but an egress flush acts only after the jobs dispatched before it have their
+  // dispositions. The fence is armed once the line settles, when no job of the SA can still be
+  // on its way out of dispatch, and dropped whenever the line leaves that state.
+  assign cmd_fence_used = !cmd_is_flush || (DIRECTION != 0);
+  assign cmd_ready = cmd_settled && (cmd_fenced || !cmd_fence_used);
+  assign fence_arm = !fence_armed && cmd_fence_used &&
+      (((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_settled) || (cmd_phase == CMD_FENCE));
+  assign fence_drop = ((cmd_phase == CMD_WAIT) && !cmd_settled) || (cmd_phase == CMD_IDLE);
+
+  // Disposition counts still short of the snapshot wrap below zero
+  assign fence_gcm_left = disp_gcm_cnt - fence_gcm;
+  assign fence_pool_left = disp_pool_cnt - fence_pool;
+
   // Pin the line against eviction until the command is done with it
   assign cmd_pin_valid = (cmd_phase == CMD_WAIT) || (cmd_phase == CMD_SNAP) ||
       (cmd_keeps_list && ((cmd_phase == CMD_WB) || (cmd_phase == CMD_WBD) ||
@@ -246,7 +283,7 @@ module sk_sac_cmd #(
 
   // An uninstall frees a faulted line at once, and any other line when its snapshot is taken
   assign cmd_free_valid = (cmd_release && cmd_line_unparked) ||
-      ((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_settled && cmd_is_uninstall &&
+      ((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_ready && cmd_is_uninstall &&
        cmd_line_bad) || (cmd_snap_req && dsp_sn_take && cmd_is_uninstall);
   assign cmd_drop_valid = cmd_release && !cmd_line_unparked && !installed[cmd_sa];
 
@@ -312,6 +349,14 @@ module sk_sac_cmd #(
       cmd_keep <= {SAC_CNT_W{1'b0}};
       wr_issue_cnt <= 8'd0;
       wr_done_cnt <= 8'd0;
+      job_gcm_cnt <= {FENCE_W{1'b0}};
+      job_pool_cnt <= {FENCE_W{1'b0}};
+      disp_gcm_cnt <= {FENCE_W{1'b0}};
+      disp_pool_cnt <= {FENCE_W{1'b0}};
+      fence_gcm <= {FENCE_W{1'b0}};
+      fence_pool <= {FENCE_W{1'b0}};
+      fence_armed <= 1'b0;
+      cmd_fenced <= 1'b0;
       sac_cmd_done <= 1'b0;
       sac_cmd_done_tag <= 8'd0;
       sac_cmd_done_status <= 8'd0;
@@ -332,6 +377,32 @@ module sk_sac_cmd #(
       end
       if (mem_wd_valid) begin
         wr_done_cnt <= wr_done_cnt + 8'd1;
+      end
+
+      // Count jobs by path as they leave dispatch and as they are disposed of
+      if (job_take && !job_pool) begin
+        job_gcm_cnt <= job_gcm_cnt + 1'b1;
+      end
+      if (job_take && job_pool) begin
+        job_pool_cnt <= job_pool_cnt + 1'b1;
+      end
+      if (frm_disp_valid && !frm_disp_pool) begin
+        disp_gcm_cnt <= disp_gcm_cnt + 1'b1;
+      end
+      if (frm_disp_valid && frm_disp_pool) begin
+        disp_pool_cnt <= disp_pool_cnt + 1'b1;
+      end
+
+      // Fence the command behind the jobs counted so far
+      if (fence_drop) begin
+        fence_armed <= 1'b0;
+        cmd_fenced  <= 1'b0;
+      end else if (fence_arm) begin
+        fence_armed <= 1'b1;
+        fence_gcm   <= job_gcm_cnt;
+        fence_pool  <= job_pool_cnt;
+      end else if (fence_armed && !fence_gcm_left[FENCE_W-1] && !fence_pool_left[FENCE_W-1]) begin
+        cmd_fenced <= 1'b1;
       end
 
       // Count down the descriptors that replay before the line stops
@@ -365,13 +436,13 @@ module sk_sac_cmd #(
               installed[cmd_sa] <= cmd_map_installed;
               faulted[cmd_sa]   <= cmd_map_faulted;
             end
-            cmd_phase <= cmd_probe_hit ? CMD_WAIT : CMD_DONE;
+            cmd_phase <= cmd_probe_hit ? CMD_WAIT : (cmd_fence_used ? CMD_FENCE : CMD_DONE);
           end
         end
         CMD_WAIT: begin
           if (!cmd_own_line) begin
-            cmd_phase <= CMD_DONE;
-          end else if (cmd_settled) begin
+            cmd_phase <= cmd_fence_used ? CMD_FENCE : CMD_DONE;
+          end else if (cmd_ready) begin
             if (cmd_is_install || (cmd_is_invalidate && cmd_line_bad)) begin
               cmd_phase <= CMD_RELEASE;
             end else if (cmd_free_valid) begin
@@ -395,6 +466,11 @@ module sk_sac_cmd #(
         end
         CMD_REFILL: begin
           if (cmd_fill_take) begin
+            cmd_phase <= CMD_DONE;
+          end
+        end
+        CMD_FENCE: begin
+          if (cmd_fenced) begin
             cmd_phase <= CMD_DONE;
           end
         end

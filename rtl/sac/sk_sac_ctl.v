@@ -131,6 +131,10 @@ module sk_sac_ctl #(
     input  wire         seq_renew_valid,
     input  wire [  7:0] seq_renew_line,
 
+    // Dispositions at the back editor, by path
+    input  wire         frm_disp_valid,
+    input  wire         frm_disp_pool,
+
     // Commit holds around a refetch, ingress only
     output wire         rf_hold_valid,
     output wire [  7:0] rf_hold_line,
@@ -726,6 +730,10 @@ module sk_sac_ctl #(
       .lk_fill_req        (lk_fill_req),
       .mem_fill_ready     (mem_fill_ready),
       .snap_clear         (snap_clear),
+      .job_take           (sac_job_valid && sac_job_ready),
+      .job_pool           (job_cbc && (job_kind == SK_KIND_PROCESS)),
+      .frm_disp_valid     (frm_disp_valid),
+      .frm_disp_pool      (frm_disp_pool),
       .wr_take            (wr_take),
       .wr_kind            (seq_wr_kind),
       .wr_sa              (seq_wr_sa),

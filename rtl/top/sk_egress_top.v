@@ -156,6 +156,8 @@ module sk_egress_top (
   wire [   7:0] job_line;
   wire          frm_rel_valid;
   wire [   7:0] frm_rel_line;
+  wire          frm_disp_valid;
+  wire          frm_disp_pool;
   wire [  15:0] job_nat_adj;
   wire          seq_cm_ready;
   wire          seq_cv_valid;
@@ -380,6 +382,8 @@ module sk_egress_top (
       .job_nat_adj        (job_nat_adj),
       .frm_rel_valid      (frm_rel_valid),
       .frm_rel_line       (frm_rel_line),
+      .frm_disp_valid     (frm_disp_valid),
+      .frm_disp_pool      (frm_disp_pool),
       .frm_cm_valid       (1'b0),
       .seq_cm_ready       (seq_cm_ready),
       .frm_cm_commit      (1'b0),
@@ -603,6 +607,8 @@ module sk_egress_top (
       .job_line         (job_line),
       .frm_rel_valid    (frm_rel_valid),
       .frm_rel_line     (frm_rel_line),
+      .frm_disp_valid   (frm_disp_valid),
+      .frm_disp_pool    (frm_disp_pool),
       .frm_fe_tap_valid (frm_fe_tap_valid),
       .frm_fe_tdata     (frm_fe_tdata),
       .frm_fe_tkeep     (frm_fe_tkeep),

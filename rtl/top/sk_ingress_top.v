@@ -252,6 +252,8 @@ module sk_ingress_top (
   wire          frm_rec_valid;
   wire          evt_rec_ready;
   wire [  63:0] frm_rec_data;
+  wire          frm_disp_valid;
+  wire          frm_disp_pool;
   wire          evt_cmd_valid;
   wire          sac_cmd_ready;
   wire [   3:0] evt_cmd_op;
@@ -491,6 +493,8 @@ module sk_ingress_top (
       .job_nat_adj        (job_nat_adj),
       .frm_rel_valid      (1'b0),
       .frm_rel_line       (8'd0),
+      .frm_disp_valid     (frm_disp_valid),
+      .frm_disp_pool      (frm_disp_pool),
       .frm_cm_valid       (frm_cm_valid),
       .seq_cm_ready       (seq_cm_ready),
       .frm_cm_commit      (frm_cm_commit),
@@ -754,7 +758,9 @@ module sk_ingress_top (
       .m_axis_pkt_tuser (m_axis_pkt_tuser),
       .frm_rec_valid    (frm_rec_valid),
       .evt_rec_ready    (evt_rec_ready),
-      .frm_rec_data     (frm_rec_data)
+      .frm_rec_data     (frm_rec_data),
+      .frm_disp_valid   (frm_disp_valid),
+      .frm_disp_pool    (frm_disp_pool)
   );
 
   sk_evt #(

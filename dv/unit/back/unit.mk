@@ -11,10 +11,12 @@ BACK_SRC := \
 	rtl/frm/sk_frm_back_hdr.v \
 	rtl/frm/sk_frm_back_emit.v \
 	rtl/frm/sk_frm_back_merge.v \
+	rtl/frm/sk_frm_back_disp.v \
 	rtl/frm/sk_frm_back.v \
 	dv/sva/sk_fifo_sva.sv \
 	dv/sva/sk_bank_ram_sva.sv \
 	dv/sva/sk_frm_back_sva.sv \
+	dv/sva/sk_frm_back_disp_sva.sv \
 	dv/unit/back/tb_frm_back.sv
 
 # Testbench warnings do not stop the build, the lint target covers the RTL

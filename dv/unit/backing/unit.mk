@@ -12,10 +12,12 @@ BACKING_SRC := \
 	rtl/frm/sk_frm_back_ing_emit.v \
 	rtl/frm/sk_frm_back_ing_rel.v \
 	rtl/frm/sk_frm_back_ing_jobs.v \
+	rtl/frm/sk_frm_back_disp.v \
 	rtl/frm/sk_frm_back_ing.v \
 	dv/sva/sk_fifo_sva.sv \
 	dv/sva/sk_bank_ram_sva.sv \
 	dv/sva/sk_frm_back_ing_sva.sv \
+	dv/sva/sk_frm_back_disp_sva.sv \
 	dv/unit/backing/tb_frm_back_ing.sv
 
 BACKING_INC := rtl/include/sk_defs.vh rtl/include/sk_frm_back_ing_defs.vh

@@ -56,6 +56,8 @@ interface sac_if (
   logic [   7:0] job_line;
   logic [  15:0] job_nat_adj;
   logic          frm_rel_valid;
+  logic          frm_disp_valid;
+  logic          frm_disp_pool;
   logic [   7:0] frm_rel_line;
 
   // Commits, ingress only

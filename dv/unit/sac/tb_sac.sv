@@ -89,6 +89,8 @@ module tb_sac;
       .job_hk             (vif.job_hk),
       .job_cbc            (vif.job_cbc),
       .job_line           (vif.job_line),
+      .frm_disp_valid     (vif.frm_disp_valid),
+      .frm_disp_pool      (vif.frm_disp_pool),
       .frm_rel_valid      (vif.frm_rel_valid),
       .frm_rel_line       (vif.frm_rel_line),
       .job_salt           (vif.job_salt),
@@ -226,6 +228,17 @@ module tb_sac;
         vif.frm_dsc_kind <= p.kind;
         vif.frm_dsc_rsn <= p.rsn;
       end
+    end
+  end
+
+  // Dispose of every job one cycle after it is taken
+  always @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      vif.frm_disp_valid <= 1'b0;
+      vif.frm_disp_pool  <= 1'b0;
+    end else begin
+      vif.frm_disp_valid <= vif.sac_job_valid && vif.sac_job_ready;
+      vif.frm_disp_pool  <= vif.job_cbc && (vif.job_kind == 2'(KIND_PROCESS));
     end
   end
 

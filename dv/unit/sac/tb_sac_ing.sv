@@ -112,6 +112,8 @@ module tb_sac_ing;
       .job_salt           (vif.job_salt),
       .job_iv             (vif.job_iv),
       .job_line           (vif.job_line),
+      .frm_disp_valid     (vif.frm_disp_valid),
+      .frm_disp_pool      (vif.frm_disp_pool),
       .frm_rel_valid      (1'b0),
       .frm_rel_line       (8'd0),
       .job_nat_adj        (vif.job_nat_adj),
@@ -204,6 +206,17 @@ module tb_sac_ing;
         vif.frm_dsc_udp <= 0;
         vif.frm_dsc_text_len <= d.text_len;
       end
+    end
+  end
+
+  // Dispose of every job one cycle after it is taken
+  always @(posedge clk or negedge vif.rst_n) begin
+    if (!vif.rst_n) begin
+      vif.frm_disp_valid <= 1'b0;
+      vif.frm_disp_pool  <= 1'b0;
+    end else begin
+      vif.frm_disp_valid <= vif.sac_job_valid && vif.sac_job_ready;
+      vif.frm_disp_pool  <= vif.job_cbc && (vif.job_kind == 2'(KIND_PROCESS));
     end
   end
 

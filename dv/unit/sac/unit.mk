@@ -12,7 +12,7 @@ SAC_UNIT_RTL   := rtl/common/sk_ram_sp.v rtl/common/sk_ram_1r1w.v rtl/common/sk_
                   rtl/sac/sk_sac.v rtl/evt/sk_evt.v
 SAC_UNIT_SVA   := dv/sva/sk_fifo_sva.sv $(wildcard dv/sva/sk_sac_mem_sva.sv) \
                   dv/sva/sk_sac_hmac_sva.sv \
-                  dv/sva/sk_sac_ctl_sva.sv dv/sva/sk_sac_refetch_sva.sv \
+                  dv/sva/sk_sac_ctl_sva.sv dv/sva/sk_sac_refetch_sva.sv dv/sva/sk_sac_cmd_sva.sv \
                   dv/sva/sk_sac_lookup_sva.sv dv/sva/sk_seq_sva.sv \
                   $(wildcard dv/sva/sk_seq_ing_sva.sv)
 SAC_UNIT_TB    := $(SAC_UNIT_DIR)/sac_if.sv $(SAC_UNIT_DIR)/sac_tb_pkg.sv $(SAC_UNIT_DIR)/tb_sac.sv

@@ -225,17 +225,6 @@ Limits of what is built:
 
 Limits of the tests:
 
-- `install_held` (egress, seed 65) fails and is listed in `TB_KNOWN_FAIL`.
-  With both outputs held, 2 to 4 packets of a cached GCM SA are accepted
-  and the SA is then installed. The specification says that the install
-  waits until the earlier packets have their dispositions, that is, until
-  they are delivered, but the done event arrives about 440 cycles after
-  the command while the packets are still held. The block releases a GCM
-  packet's hold on its line at dispatch, and an egress CBC packet's only
-  when it has left `m_axis_pkt`. Sequence numbers and host memory are
-  correct. Either the GCM release moves to the back editor as for CBC, or
-  the specification states the dispatch as the release point.
-
 - Coverage meets 90% of lines and branches in every unit and in total,
   but 6 of the 152 cover points of `dv/coverage/cover_points.tsv` are not
   hit: a lost SA-fault event and a full CBC collector in both builds, and
