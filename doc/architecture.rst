@@ -713,7 +713,11 @@ lines behind a held one wait as well.
 
 In ingress a state write at fill sets CHECKED_OUT (the egress lease write
 path, kind lease), and a snapshot reads the state and the window together
-for a 6-beat write-back.
+for a 6-beat write-back. A flush snapshot travels down the pipeline as an
+eviction snapshot with a flag, and leaves with CHECKED_OUT set and kind
+flush. It comes after the command's fence, so every commit of a packet
+dispatched before the flush has been written, and the forwarding from the
+unwritten stages gives it any commit still in flight.
 
 CBC pool (``sk_cbh``)
 --------------------

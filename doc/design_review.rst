@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
-R-1 to R-5, and a later code review added R-6. A review of the plan that
-connects the CBC pool to both builds added C-1 to C-7. Each row gives the
-failing case, its severity, the fix and the test or run that covers it. A row whose test does not exist yet says so.
+R-1 to R-5, and a later code review added R-6 and R-8. A review of the plan
+that connects the CBC pool to both builds added C-1 to C-7. Each row gives
+the failing case, its severity, the fix and the test or run that covers it.
+A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -250,6 +251,22 @@ failing case, its severity, the fix and the test or run that covers it. A row wh
        GCM and CBC SAs, outputs held for 10,000 cycles), ``cbc_inval``, and
        the fence and disposition assertions of the ``sk_sac_cmd`` and
        ``sk_frm_back_disp`` checkers
+   * - R-8
+     - Ingress. A flush answered status 0x01, so you could not save an
+       SA's window, ESN high half and counts to host memory without
+       evicting the line, and a planned reset lost every window still in
+       the cache.
+     - medium
+     - Flush is built in ingress. It waits for the command fence of R-6,
+       so every commit of a packet dispatched before it is written, then
+       writes the state and the window with CHECKED_OUT set without
+       stopping the line, and completes after the B response. A flush of
+       a faulted SA completes with status 0x04 in both builds, cached or
+       not.
+     - ``flush_traffic``, ``flush_race`` and ``flush_fault`` (ingress,
+       against the model's host image), ``regs`` and ``cmd_full``
+       (ingress), and ``test-seqing`` (flush snapshots beside eviction
+       snapshots with the write queue full)
    * - C-1
      - The back editor grants the pool because its CBC job queue is not
        empty, and waits for a completion. The CBC packet sits in the front

@@ -921,6 +921,9 @@ Ingress where requests meet
        reason 0x09
    * - a fault of an SA and commits of its packets not yet made
      - the commits are refused and the packets drop with reason 0x09
+   * - a flush and commits of its SA
+     - the write carries every commit of a packet dispatched before the
+       flush. A commit of a later packet may or may not be in it
 
 AES-CBC with HMAC-SHA-256-128
 -----------------------------
@@ -1054,7 +1057,6 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 4
      - flush
      - writes back the SA's line if it is cached and keeps it in use
-       (egress build; the ingress build answers status 0x01)
    * - 5
      - SA table insert (ingress)
      - maps the key (``CMD_ARG`` as SPI, ``CMD_WORD`` bits 19:12 as LAI) to
@@ -1078,7 +1080,7 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 0x03
      - SA table delete: no entry for the key
    * - 0x04
-     - the write-back failed, or a flush found the line faulted, and the SA
+     - the write-back failed, or a flush found the SA faulted, and the SA
        is faulted
    * - 0x05
      - SA table insert: the key already has an entry, which is kept
@@ -1129,10 +1131,17 @@ number and CHECKED_OUT clear, frees the line and completes after the write's
 B response. A line that holds a fault is freed without a write-back.
 
 A flush neither stops the line nor holds up its packets. It waits until no
-fetch, replay or lease write of the line is in flight, then writes the exact
-number with CHECKED_OUT set and completes after the write's B response. The
-write carries the state left by every packet dispatched before it. A flush of
-a line that holds a fault writes nothing and completes with status 0x04.
+fetch, replay or lease write of the line is in flight, then writes the
+mutable part with CHECKED_OUT set and completes after the write's B
+response. In egress the write carries the exact number and the state left by
+every packet dispatched before it. In ingress the flush also waits until the
+earlier packets of the SA have their dispositions, as an install does, so
+the write carries every commit of a packet dispatched before the flush. It
+writes what an eviction writes (see "Ingress contexts"), but with
+CHECKED_OUT set. A flush of an SA that is faulted writes nothing and
+completes with status 0x04, whether or not its line is still cached. A
+flush of an SA that is not cached writes nothing and completes with status
+0x00.
 
 Events are 64-bit words in a 64-entry queue. You read the oldest event in
 ``EVT_LO`` and ``EVT_HI`` and remove it by writing ``EVT_POP``. Both words

@@ -444,7 +444,7 @@ class sk_ing_counter_tests extends sk_ing_tests;
     sk_log::info("regs: read-write fields and strobes checked");
 
     // Read-only registers keep their value, with one event queued
-    env.post_command(OP_FLUSH, 5, 0, 0, STATUS_BAD_OP);
+    env.post_command(OP_UNKNOWN, 5, 0, 0, STATUS_BAD_OP);
     wait_event_count(1, 2000);
     held.delete();
     foreach (read_only[i]) begin
@@ -477,7 +477,7 @@ class sk_ing_counter_tests extends sk_ing_tests;
 
     // Unsupported ops complete with status 0x01
     env.post_command(4'd0, 7, 0, 0, STATUS_BAD_OP);
-    env.post_command(OP_FLUSH, 8, 0, 0, STATUS_BAD_OP);
+    env.post_command(OP_UNKNOWN, 8, 0, 0, STATUS_BAD_OP);
     env.post_command(4'd8, 9, 0, 0, STATUS_BAD_OP);
     env.post_command(4'd15, 10, 0, 0, STATUS_BAD_OP);
     env.wait_events(4, 3000);
@@ -674,7 +674,6 @@ class sk_ing_counter_tests extends sk_ing_tests;
       case (ops[i])
         OP_INSERT: status[i] = 8'(skm_ing_lkp_insert(int'(args[i]), 9, sas[i]));
         OP_DELETE: status[i] = 8'(skm_ing_lkp_delete(int'(args[i]), 9));
-        OP_FLUSH: status[i] = STATUS_BAD_OP;
         default: status[i] = 8'h00;
       endcase
       if (ops[i] == OP_INSERT || ops[i] == OP_DELETE) env.reg_write(REG_CMD_ARG, args[i]);

@@ -418,10 +418,8 @@ module sk_sac_cmd #(
             cmd_sa <= evt_cmd_sa;
             cmd_tag <= evt_cmd_tag;
             cmd_status <= SK_CST_OK;
-            // The ingress sequence unit takes no flush snapshot yet
             if (evt_cmd_op == SK_CMD_INSTALL || evt_cmd_op == SK_CMD_UNINSTALL ||
-                evt_cmd_op == SK_CMD_INVALIDATE ||
-                (evt_cmd_op == SK_CMD_FLUSH && DIRECTION == 0)) begin
+                evt_cmd_op == SK_CMD_INVALIDATE || evt_cmd_op == SK_CMD_FLUSH) begin
               cmd_phase <= CMD_PROBE;
             end else begin
               cmd_status <= SK_CST_BAD_OP;
@@ -436,7 +434,13 @@ module sk_sac_cmd #(
               installed[cmd_sa] <= cmd_map_installed;
               faulted[cmd_sa]   <= cmd_map_faulted;
             end
-            cmd_phase <= cmd_probe_hit ? CMD_WAIT : (cmd_fence_used ? CMD_FENCE : CMD_DONE);
+            if (cmd_is_flush && faulted[cmd_sa]) begin
+              // A faulted SA has no state to save, whether or not its line is still cached
+              cmd_status <= SK_CST_AXI_ERROR;
+              cmd_phase  <= cmd_fence_used ? CMD_FENCE : CMD_DONE;
+            end else begin
+              cmd_phase <= cmd_probe_hit ? CMD_WAIT : (cmd_fence_used ? CMD_FENCE : CMD_DONE);
+            end
           end
         end
         CMD_WAIT: begin

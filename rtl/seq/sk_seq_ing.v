@@ -191,6 +191,10 @@ module sk_seq_ing #(
 
   // Stage 4
   reg  [   SEQ_KIND_W-1:0] kind_s4;
+  reg                      flush_s1;
+  reg                      flush_s2;
+  reg                      flush_s3;
+  reg                      flush_s4;
   reg  [    SK_LINE_W-1:0] line_s4;
   reg  [      SK_SA_W-1:0] sa_s4;
   reg  [             63:0] num_s4;
@@ -525,7 +529,7 @@ module sk_seq_ing #(
       in_kind = scrub_valid ? SEQ_KIND_SCRUB : (cp_commit ? SEQ_KIND_COMMIT : SEQ_KIND_RELEASE);
     end else if (ctl_sq_op == SEQ_OP_FILL) begin
       in_kind = SEQ_KIND_FILL;
-    end else if (ctl_sq_op == SEQ_OP_SNAP) begin
+    end else if ((ctl_sq_op == SEQ_OP_SNAP) || (ctl_sq_op == SEQ_OP_FLUSH)) begin
       in_kind = SEQ_KIND_SNAP;
     end else begin
       in_kind = SEQ_KIND_PKT;
@@ -644,6 +648,7 @@ module sk_seq_ing #(
   // Stages 1 to 3, datapath only
   always @(posedge clk) begin
     kind_s1 <= in_kind;
+    flush_s1 <= !phase_q && (ctl_sq_op == SEQ_OP_FLUSH);
     line_s1 <= in_line;
     sa_s1   <= phase_q ? cp_sa : ctl_sq_sa;
     len_s1  <= cp_len;
@@ -655,12 +660,14 @@ module sk_seq_ing #(
     end
 
     kind_s2 <= kind_s1;
+    flush_s2 <= flush_s1;
     line_s2 <= line_s1;
     sa_s2 <= sa_s1;
     len_s2 <= len_s1;
     num_s2 <= num_s1;
 
     kind_s3 <= kind_s2;
+    flush_s3 <= flush_s2;
     line_s3 <= line_s2;
     sa_s3 <= sa_s2;
     len_s3 <= len_s2;
@@ -753,6 +760,7 @@ module sk_seq_ing #(
   // behind a commit of its line, against that commit's number
   always @(posedge clk) begin
     kind_s4 <= kind_s3;
+    flush_s4 <= flush_s3;
     line_s4 <= line_s3;
     sa_s4 <= sa_s3;
     num_s4 <= num_s3;
@@ -887,8 +895,9 @@ module sk_seq_ing #(
     end
   end
 
-  // Build the state write images. A fill leaves CHECKED_OUT set, and a snapshot
-  // clears it and takes a soft expiry raised this cycle by a commit ahead.
+  // Build the state write images. A fill leaves CHECKED_OUT set, and so does a flush,
+  // because the line stays cached. An eviction snapshot clears it. Both snapshots
+  // take a soft expiry raised this cycle by a commit ahead.
   assign soft_now = soft_flag[line_s4] | (soft_evt_s5 & (line_s5 == line_s4));
 
   always @(*) begin
@@ -899,6 +908,7 @@ module sk_seq_ing #(
     snap_mut[SAC_MUT_PKTS_LSB+:64] = cur_st[SEQ_ST_PKTS_LSB+:64];
     snap_mut[SAC_MUT_STATE_LSB+SK_STB_SOFT_EXPIRED] = soft_now;
     snap_mut[SAC_MUT_STATE_LSB+SK_STB_HARD_EXPIRED] = hard_flag[line_s4];
+    snap_mut[SAC_MUT_STATE_LSB+SK_STB_CHECKED_OUT] = flush_s4;
 
     fill_mut = fill_image;
     fill_mut[SAC_MUT_STATE_LSB+:32] = {
@@ -954,7 +964,7 @@ module sk_seq_ing #(
   // straight from stage 4. A refetch in place leaves the stored state alone,
   // so its fill writes nothing.
   assign push = v_s4 & ((is_fill_s4 & ~fill_refetch) | ((kind_s4 == SEQ_KIND_SNAP) & ~fault_s4));
-  assign push_kind = is_fill_s4 ? SAC_WR_LEASE : SAC_WR_EVICT;
+  assign push_kind = is_fill_s4 ? SAC_WR_LEASE : (flush_s4 ? SAC_WR_FLUSH : SAC_WR_EVICT);
   assign wr_in_data = {
     sa_s4,
     line_s4,

@@ -14,8 +14,10 @@ module tb_seq_ing;
   localparam bit [1:0] OP_PKT = 2'd0;
   localparam bit [1:0] OP_FILL = 2'd1;
   localparam bit [1:0] OP_SNAP = 2'd2;
+  localparam bit [1:0] OP_FLUSH = 2'd3;
   localparam bit [1:0] WR_LEASE = 2'd0;
   localparam bit [1:0] WR_EVICT = 2'd1;
+  localparam bit [1:0] WR_FLUSH = 2'd2;
   localparam bit [7:0] RSN_HARD = 8'h0B;
   localparam bit [7:0] RSN_REPLAY = 8'h0C;
   localparam bit [7:0] RSN_BELOW = 8'h0D;
@@ -471,7 +473,7 @@ module tb_seq_ing;
   endfunction
 
   // Snapshot for a write-back
-  function automatic void model_snap(input int l);
+  function automatic void model_snap(input int l, input bit flush);
     wr_t w;
     if (m_ram_bad[l]) begin
       m_poison[l]  = 1'b1;
@@ -483,8 +485,8 @@ module tb_seq_ing;
     end
     w.sa   = m_sa[l];
     w.line = 8'(l);
-    w.kind = WR_EVICT;
-    w.mut  = state_image(l, 1'b0);
+    w.kind = flush ? WR_FLUSH : WR_EVICT;
+    w.mut  = state_image(l, flush);
     w.win  = m_win[l];
     wr_q.push_back(w);
   endfunction
@@ -528,7 +530,8 @@ module tb_seq_ing;
     fact_pipe[0] = f;
     case (o.op)
       OP_FILL: model_fill(o);
-      OP_SNAP: model_snap(l);
+      OP_SNAP: model_snap(l, 1'b0);
+      OP_FLUSH: model_snap(l, 1'b1);
       default: begin
         model_check(l, o.s, o.skip, r, pass);
         r.cyc = cycle + 5;
@@ -779,7 +782,7 @@ module tb_seq_ing;
           w = wr_q.pop_front();
           if (seq_wr_sa != w.sa || seq_wr_line != w.line || seq_wr_kind != w.kind ||
               seq_wr_mut[287:0] != w.mut || seq_wr_mut[511:288] != '0 ||
-              (w.kind == WR_EVICT && seq_wr_win != w.win)) begin
+              (w.kind != WR_LEASE && seq_wr_win != w.win)) begin
             error($sformatf(
                   "state write line %0d kind %0d mut %072x, want line %0d kind %0d mut %072x%s",
                   seq_wr_line,
@@ -1022,10 +1025,10 @@ module tb_seq_ing;
     m_last[l] = cycle;
   endtask
 
-  task automatic snap_line(input int l);
+  task automatic snap_line(input int l, input bit flush = 1'b0);
     op_t o = '{default: '0};
     wait_quiet(l);
-    o.op   = OP_SNAP;
+    o.op   = flush ? OP_FLUSH : OP_SNAP;
     o.line = l;
     push_op(o);
   endtask
@@ -1607,7 +1610,7 @@ module tb_seq_ing;
     int e0 = errors;
     quiet_mem = 1'b1;
     for (int k = 0; k < 6; k++) begin
-      snap_line(k);
+      snap_line(k, k[0]);
     end
     wait_cycles(200);
     if (wr_q.size() < 4) begin

@@ -62,7 +62,7 @@ host memory and are cached on chip.
 - Exactly one delivery, exception or drop record per input packet.
   Fragments, IPv4 options and IPv6 extension headers go to the exception
   stream. Ingress non-ESP traffic passes as bypass.
-- Install, uninstall, invalidate and flush commands (flush in egress), SA
+- Install, uninstall, invalidate and flush commands, SA
   table commands in ingress, an event queue, per-reason, per-port and
   per-SA counters and an interrupt.
 - AES-CBC with HMAC-SHA-256-128 in both builds: a pool (`sk_cbh`) of a
@@ -164,11 +164,6 @@ The area of every unit and the worst paths are in `doc/architecture.rst`
 | `sa_pipeline` (2 SAs, 1 line, window of 2) | 0.65 million | 7 s | no error | `make model` |
 
 ## Known issues
-
-Features not built yet:
-
-- Flush in the ingress build answers status 0x01. Uninstall writes the
-  window back before a planned reset.
 
 Limits of what is built:
 
