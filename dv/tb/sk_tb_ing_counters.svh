@@ -674,6 +674,10 @@ class sk_ing_counter_tests extends sk_ing_tests;
       case (ops[i])
         OP_INSERT: status[i] = 8'(skm_ing_lkp_insert(int'(args[i]), 9, sas[i]));
         OP_DELETE: status[i] = 8'(skm_ing_lkp_delete(int'(args[i]), 9));
+        OP_FLUSH: begin
+          env.mem.flush_open[sas[i]] = 1;
+          status[i] = 8'(skm_ing_flush(sas[i]));
+        end
         default: status[i] = 8'h00;
       endcase
       if (ops[i] == OP_INSERT || ops[i] == OP_DELETE) env.reg_write(REG_CMD_ARG, args[i]);

@@ -38,7 +38,7 @@ TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 
 	fault_pileup:66 cmd_fence:67
 
 # Runs of TB_RUNS that fail on the present RTL, reported without failing test-top
-TB_KNOWN_FAIL ?= cmd_fence:67
+TB_KNOWN_FAIL ?=
 
 # Single run: make tb-run TEST=<name> SEED=<n> [TB_PLUSARGS=...]
 TEST ?= smoke

@@ -27,10 +27,10 @@ TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_
 	first_access.17 first_access.18 cmd_full.19 evt_overflow.20 ecc_clean.40 dr09.41 dr06.42 \
 	perf_miss.43 cbc.50 cbc_mixed.51 cbc_dr03.52 cbc_perf.53 cbc_inval.54 \
 	cmd_wb_err.60 ecc_corr.61 ecc_unc.62 install_park.63 cbc_full.64 cbc_overload.65 \
-	cmd_fence.66 ecc_six.67
+	cmd_fence.66 ecc_six.67 flush_traffic.70 flush_race.71 flush_fault.72
 
 # Runs of TB_ING_RUNS that fail on the present RTL, reported without failing test-top-ing.
-TB_ING_KNOWN_FAIL ?= cmd_fence.66 ecc_six.67
+TB_ING_KNOWN_FAIL ?= ecc_six.67
 
 TB_ING_PLUSARGS ?=
 TB_ING_ARGS_random := +PACKETS=1200

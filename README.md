@@ -242,12 +242,6 @@ Limits of what is built:
 
 Limits of the tests:
 
-- `cmd_fence` (egress seed 67, ingress seed 66) is still listed as a
-  known failure. Both outputs are held for 10,000 cycles with three packets
-  of a busy SA inside, and an install, invalidate or uninstall of that SA
-  must not complete before those packets have left. The command fence of
-  R-6 (see the design review) is built for this, but the run has not yet
-  been made on it.
 - `ecc_six` (ingress seed 67) fails and is listed as a known failure. Six
   clean lines are broken within 20 cycles and only two refetches run at
   once, so the other four SAs fault and drop their packets with reason
