@@ -469,7 +469,8 @@ the copy covers every packet of the SA dispatched before the command. If
 the line leaves the settled state before the fence is met, the copy is
 taken again. A command whose SA is not cached, or whose line was taken by
 another SA, copies the counts when it finds that and completes once they
-are reached.
+are reached. A probe that misses while every job taken so far has its
+disposition completes at once.
 
 The fence counts jobs of every SA, so a command can also wait for earlier
 packets of other SAs. It never stops traffic, and eviction does not use it.

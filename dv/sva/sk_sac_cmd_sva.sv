@@ -11,10 +11,12 @@ module sk_sac_cmd_sva #(
     input logic [FENCE_W-1:0] job_gcm_cnt,
     input logic [FENCE_W-1:0] job_pool_cnt,
     input logic [FENCE_W-1:0] disp_gcm_cnt,
-    input logic [FENCE_W-1:0] disp_pool_cnt
+    input logic [FENCE_W-1:0] disp_pool_cnt,
+    input logic               fence_idle
 );
 
   localparam logic [3:0] CMD_IDLE = 4'd0;
+  localparam logic [3:0] CMD_PROBE = 4'd1;
   localparam logic [3:0] CMD_DONE = 4'd8;
 
   // Check that every disposition belongs to a job taken earlier
@@ -28,10 +30,11 @@ module sk_sac_cmd_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !pool_open[FENCE_W-1]);
 
   // Check that a fenced command completes only after its fence. An unknown op goes
-  // straight from idle to done.
+  // straight from idle to done, and a probe miss with every job disposed of skips the fence.
   a_done_fenced :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_phase == CMD_DONE) && cmd_fence_used && ($past(cmd_phase) != CMD_IDLE) |-> cmd_fenced);
+      (cmd_phase == CMD_DONE) && cmd_fence_used && ($past(cmd_phase) != CMD_IDLE) &&
+      !(($past(cmd_phase) == CMD_PROBE) && $past(fence_idle)) |-> cmd_fenced);
 
 endmodule
 
@@ -46,5 +49,6 @@ bind sk_sac_cmd sk_sac_cmd_sva #(
     .job_gcm_cnt        (job_gcm_cnt),
     .job_pool_cnt       (job_pool_cnt),
     .disp_gcm_cnt       (disp_gcm_cnt),
-    .disp_pool_cnt      (disp_pool_cnt)
+    .disp_pool_cnt      (disp_pool_cnt),
+    .fence_idle         (fence_idle)
 );

@@ -151,6 +151,7 @@ module sk_sac_cmd #(
   wire                         fence_drop;
   wire                         cmd_fence_used;
   wire                         cmd_ready;
+  wire                         fence_idle;
 
   reg     [       SK_SA_W-1:0] fq_mem            [0:FQ_DEPTH-1];
   reg     [      FQ_PTR_W-1:0] fq_wp;
@@ -250,6 +251,9 @@ module sk_sac_cmd #(
   assign fence_arm = !fence_armed && cmd_fence_used &&
       (((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_settled) || (cmd_phase == CMD_FENCE));
   assign fence_drop = ((cmd_phase == CMD_WAIT) && !cmd_settled) || (cmd_phase == CMD_IDLE);
+
+  // Skip the fence of a command that finds every job taken so far disposed of
+  assign fence_idle = (job_gcm_cnt == disp_gcm_cnt) && (job_pool_cnt == disp_pool_cnt);
 
   // Disposition counts still short of the snapshot wrap below zero
   assign fence_gcm_left = disp_gcm_cnt - fence_gcm;
@@ -439,7 +443,8 @@ module sk_sac_cmd #(
               cmd_status <= SK_CST_AXI_ERROR;
               cmd_phase  <= cmd_fence_used ? CMD_FENCE : CMD_DONE;
             end else begin
-              cmd_phase <= cmd_probe_hit ? CMD_WAIT : (cmd_fence_used ? CMD_FENCE : CMD_DONE);
+              cmd_phase <= cmd_probe_hit ? CMD_WAIT :
+                ((cmd_fence_used && !fence_idle) ? CMD_FENCE : CMD_DONE);
             end
           end
         end
