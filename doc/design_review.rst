@@ -5,11 +5,10 @@ The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
-R-1 to R-5. A review of the plan that connects the CBC pool to both
-builds added C-1 to C-7. A review of the SA cache added R-7 and R-9,
-and a review of the pool's size added R-10. Each row gives the failing
-case, its severity, the fix and the test or run that covers it. A row whose
-test does not exist yet says so.
+R-1 to R-5, and a later code review added R-6 to R-10. A review of the
+plan that connects the CBC pool to both builds added C-1 to C-7. Each row
+gives the failing case, its severity, the fix and the test or run that
+covers it. A row whose test does not exist yet says so.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +234,23 @@ test does not exist yet says so.
        the module ``sk_sac_plru``.
      - The existing ``test-sac`` and top-level tests, unchanged, before and
        after the split
+   * - R-6
+     - A command completes before the packets it waits for have their
+       dispositions. With both outputs held, an install of a cached egress
+       GCM SA completed about 440 cycles after it started while the SA's
+       earlier packets were still in the hold buffer, because a GCM job
+       releases its line when it leaves dispatch. In ingress a command
+       waited for commits, not deliveries.
+     - medium
+     - The back editors report each job's disposition, in dispatch order
+       per path (``sk_frm_back_disp``). An install, invalidate or uninstall
+       copies the count of jobs taken per path once its line has settled,
+       and acts and completes only when the dispositions reach that copy.
+       The GCM line release stays at dispatch, so eviction waits no longer.
+     - ``install_held`` (egress, now passing), ``cmd_fence`` (both builds,
+       GCM and CBC SAs, outputs held for 10,000 cycles), ``cbc_inval``, and
+       the fence and disposition assertions of the ``sk_sac_cmd`` and
+       ``sk_frm_back_disp`` checkers
    * - R-7
      - Uncorrectable errors on clean lines of three SAs at once. Only two
        refetch slots exist, so the third SA faults and its packets drop,
@@ -248,6 +264,22 @@ test does not exist yet says so.
        for a slot instead of faulting.
      - ``test-sac`` (``refetch_many``, ten refetches against a 500-cycle
        memory, of which ten ran at once) and ``ecc_six`` in both builds
+   * - R-8
+     - Ingress. A flush answered status 0x01, so you could not save an
+       SA's window, ESN high half and counts to host memory without
+       evicting the line, and a planned reset lost every window still in
+       the cache.
+     - medium
+     - Flush is built in ingress. It waits for the command fence of R-6,
+       so every commit of a packet dispatched before it is written, then
+       writes the state and the window with CHECKED_OUT set without
+       stopping the line, and completes after the B response. A flush of
+       a faulted SA completes with status 0x04 in both builds, cached or
+       not.
+     - ``flush_traffic``, ``flush_race`` and ``flush_fault`` (ingress,
+       against the model's host image), ``regs`` and ``cmd_full``
+       (ingress), and ``test-seqing`` (flush snapshots beside eviction
+       snapshots with the write queue full)
    * - R-9
      - Five SAs of one set miss at once against a 500-cycle memory. The
        fifth finds every way filling, and the lookup stalls every SA behind
@@ -296,8 +328,8 @@ test does not exist yet says so.
        delay), ``test-back`` (each release one cycle after its pool
        packet's last beat, in order), and ``cbc_inval`` (egress), which
        expects every earlier packet of the SA out before the done event.
-       GCM packets still release their line at dispatch, and
-       ``install_held`` fails on that and is listed as a known failure
+       GCM packets still release their line at dispatch, and R-6 covers
+       the command's wait for them
    * - C-3
      - Egress. The IPv6 UDP checksum summed an 8-byte IV and a tag that
        arrives after the data, which is wrong for a CBC packet.

@@ -944,6 +944,9 @@ Ingress where requests meet
        reason 0x09
    * - a fault of an SA and commits of its packets not yet made
      - the commits are refused and the packets drop with reason 0x09
+   * - a flush and commits of its SA
+     - the write carries every commit of a packet dispatched before the
+       flush. A commit of a later packet may or may not be in it
 
 AES-CBC with HMAC-SHA-256-128
 -----------------------------
@@ -1032,13 +1035,10 @@ it (ICV, trailer checks, dummies and replays found at the commit), but not
 across the two groups. In egress every packet that enters the pool is
 delivered, so the records of a CBC SA keep input order.
 
-A CBC packet counts as dispatched until its disposition is final. In egress
-that is the cycle after its last beat is taken on ``m_axis_pkt``. An
-install, invalidate or uninstall of its SA waits for that, so when you read
-the command-done event in egress, every packet of the SA that was
-dispatched before the command has left the block. Packets of the SA
-that are not yet dispatched when the command starts park as for any other
-command, and use the context fetched after it.
+Commands wait for CBC packets as they do for GCM packets (see "Commands
+and events"). Packets of the SA that are not yet dispatched when the
+command starts park as for any other command, and use the context fetched
+after it.
 
 The pool takes one packet into its ring at a time, in dispatch order, and
 the front editor sends packets in dispatch order. When CBC packets arrive
@@ -1080,7 +1080,6 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 4
      - flush
      - writes back the SA's line if it is cached and keeps it in use
-       (egress build; the ingress build answers status 0x01)
    * - 5
      - SA table insert (ingress)
      - maps the key (``CMD_ARG`` as SPI, ``CMD_WORD`` bits 19:12 as LAI) to
@@ -1104,14 +1103,27 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 0x03
      - SA table delete: no entry for the key
    * - 0x04
-     - the write-back failed, or a flush found the line faulted, and the SA
+     - the write-back failed, or a flush found the SA faulted, and the SA
        is faulted
    * - 0x05
      - SA table insert: the key already has an entry, which is kept
 
-A command holds up only packets of its own SA, and those packets never
-delay the command. Packets of other SAs keep flowing while it waits. A
-command on an SA that is not cached completes at once.
+A command holds up only packets of its own SA. Packets of other SAs keep
+flowing while it waits, and packets of its SA that arrive after it never
+delay it.
+
+An install, invalidate or uninstall acts on the line, and completes, only
+after every packet of its SA that was dispatched before it has its
+disposition. A delivered packet has its disposition when its last beat has
+been taken on ``m_axis_pkt``, a dropped packet when its record has been
+taken on ``m_axis_rec``, and an exception when both have been taken. This
+holds in both builds and for GCM and CBC SAs alike. In ingress a commit is
+not enough, because the packet must also have left. When you read the
+command-done event, every such packet has therefore left the block. The
+block tracks dispositions in dispatch order, so a command can also wait for
+earlier packets of other SAs, and it waits while you hold ``m_axis_pkt`` or
+``m_axis_rec`` low. A command on an SA that is not cached waits only for
+these dispositions.
 
 An install sets the installed bit and clears the fault at once. If the SA is
 cached, its line then stops taking packets. Packets of the SA that reach
@@ -1136,16 +1148,23 @@ faulted and the parked packets drop with reason 0x09.
 An uninstall clears the installed bit at once, so later packets of the SA
 drop as not installed. They drop in input order behind any packets of the SA
 that are still parked, which are processed as usual. The uninstall waits
-until the SA's line has no dispatched packet, no parked packet and no fetch,
-replay or lease write in flight. It then writes the line back with the exact
+until the earlier packets have their dispositions and the SA's line has no
+parked packet and no fetch, replay or lease write in flight. It then writes the line back with the exact
 number and CHECKED_OUT clear, frees the line and completes after the write's
 B response. A line that holds a fault is freed without a write-back.
 
 A flush neither stops the line nor holds up its packets. It waits until no
-fetch, replay or lease write of the line is in flight, then writes the exact
-number with CHECKED_OUT set and completes after the write's B response. The
-write carries the state left by every packet dispatched before it. A flush of
-a line that holds a fault writes nothing and completes with status 0x04.
+fetch, replay or lease write of the line is in flight, then writes the
+mutable part with CHECKED_OUT set and completes after the write's B
+response. In egress the write carries the exact number and the state left by
+every packet dispatched before it. In ingress the flush also waits until the
+earlier packets of the SA have their dispositions, as an install does, so
+the write carries every commit of a packet dispatched before the flush. It
+writes what an eviction writes (see "Ingress contexts"), but with
+CHECKED_OUT set. A flush of an SA that is faulted writes nothing and
+completes with status 0x04, whether or not its line is still cached. A
+flush of an SA that is not cached writes nothing and completes with status
+0x00.
 
 Events are 64-bit words in a 64-entry queue. You read the oldest event in
 ``EVT_LO`` and ``EVT_HI`` and remove it by writing ``EVT_POP``. Both words

@@ -62,7 +62,7 @@ host memory and are cached on chip.
 - Exactly one delivery, exception or drop record per input packet.
   Fragments, IPv4 options and IPv6 extension headers go to the exception
   stream. Ingress non-ESP traffic passes as bypass.
-- Install, uninstall, invalidate and flush commands (flush in egress), SA
+- Install, uninstall, invalidate and flush commands, SA
   table commands in ingress, an event queue, per-reason, per-port and
   per-SA counters and an interrupt.
 - AES-CBC with HMAC-SHA-256-128 in both builds: a pool (`sk_cbh`) of a
@@ -182,11 +182,6 @@ The area of every unit and the worst paths are in `doc/architecture.rst`
 
 ## Known issues
 
-Features not built yet:
-
-- Flush in the ingress build answers status 0x01. Uninstall writes the
-  window back before a planned reset.
-
 Limits of what is built:
 
 - Up to 13 refetches can be in progress, 8 of them reading at once. With
@@ -260,27 +255,6 @@ Limits of what is built:
 
 Limits of the tests:
 
-- `install_held` (egress, seed 65) fails and is listed in `TB_KNOWN_FAIL`.
-  With both outputs held, 2 to 4 packets of a cached GCM SA are accepted
-  and the SA is then installed. The specification says that the install
-  waits until the earlier packets have their dispositions, that is, until
-  they are delivered, but the done event arrives about 440 cycles after
-  the command while the packets are still held. The block releases a GCM
-  packet's hold on its line at dispatch, and an egress CBC packet's only
-  when it has left `m_axis_pkt`. Sequence numbers and host memory are
-  correct. Either the GCM release moves to the back editor as for CBC, or
-  the specification states the dispatch as the release point.
-- `cmd_fence` (egress seed 67, ingress seed 66) fails and is listed as a
-  known failure. Both outputs are held for 10,000 cycles with three packets
-  of a busy SA inside, and an install, invalidate or uninstall of that SA
-  must not complete before those packets have left. Egress GCM SAs complete
-  about 400 cycles after the command, and in ingress every SA, GCM or CBC,
-  completes once the packets have committed.
-- `flush_traffic`, `flush_race` and `flush_fault` (ingress seeds 69 to 71)
-  fail and are listed as known failures, because the ingress build answers
-  flush with status 0x01. They check the ingress flush against the egress
-  rules, with the state written after the commits of every packet
-  dispatched before the flush.
 - `ecc_dual` (ingress, seed 74) fails and is listed in `TB_ING_KNOWN_FAIL`.
   It breaks one bit of a state word and one of a window word of a line and
   expects `ECC_CORRECTED` to rise by two, reading "one for each read of the
