@@ -166,6 +166,7 @@ module sk_seq #(
   reg  [  STATE_W-1:0] st_s6;
   reg  [         63:0] lplus_s6;
   reg                  fault_s6;
+  reg                  fault_s7;
   reg                  counted_s6;
   reg                  renew_s6;
   reg                  sb_nz_s6;
@@ -249,7 +250,7 @@ module sk_seq #(
       .ADDR_W(SK_LINE_W)
   ) u_state_ram (
       .clk    (clk),
-      .wr_en  (v_s5),
+      .wr_en  (v_s5 & ~fault_s5),
       .wr_addr(line_s5),
       .wr_data(ram_wr_data),
       .rd_en  (v_s1),
@@ -306,14 +307,16 @@ module sk_seq #(
   end
 
   // Forward the newest state of the same line from the writes the stage 1
-  // read could not see
+  // read could not see. A faulted operation writes nothing and is not
+  // forwarded, so a later packet of its line reads the broken word again and
+  // faults as well instead of taking the garbage state.
   always @(*) begin
     fwd_s3 = 1'b1;
-    if (v_s5 && line_s5 == line_s3) begin
+    if (v_s5 && !fault_s5 && line_s5 == line_s3) begin
       cur_s3 = st_s5;
-    end else if (v_s6 && line_s6 == line_s3) begin
+    end else if (v_s6 && !fault_s6 && line_s6 == line_s3) begin
       cur_s3 = st_s6;
-    end else if (v_s7 && line_s7 == line_s3) begin
+    end else if (v_s7 && !fault_s7 && line_s7 == line_s3) begin
       cur_s3 = st_s7;
     end else begin
       cur_s3 = st_s3;
@@ -454,6 +457,7 @@ module sk_seq #(
     };
     line_s7 <= line_s6;
     st_s7 <= st_s6;
+    fault_s7 <= fault_s6;
   end
 
   // Stage 6, soft lifetime and the write request
