@@ -917,13 +917,13 @@ the same for one module of the egress file list.
      - 35
      - -357.9
      - -1,682.2
-   * - Egress, present tree, second timing attempt (``make synth``)
+   * - Egress, second timing attempt (``make synth``)
      - 1,842,894
      - 368,583
      - 193
      - -338.7
      - -1,842.4
-   * - Ingress, present tree, second timing attempt (``make synth``)
+   * - Ingress, second timing attempt (``make synth``)
      - 2,065,858
      - 413,192
      - 229
@@ -951,14 +951,19 @@ idle, unused and free flags are decoded before the line multiplexers, and a
 count takes one adder per update. ``sk_seq`` and ``sk_seq_ing`` read their
 state, window and limit RAMs at stage 1 from registered signals.
 
-In the present ingress run 2,139 endpoints of ``sk_sac`` fail, to
+The two full-size runs of the second attempt were made before the command
+fence, the refetch through the fill slots, the lookup's wait queue and the
+CBC round-key pairs were added, and no full-size run of the present tree
+has been made. The figures below are those of the earlier tree.
+
+In the second attempt's ingress run 2,139 endpoints of ``sk_sac`` fail, to
 -1,306.5 ps, and 37 of ``sk_evt``, to -162.7 ps. The worst paths run 28
 cells from ``cmd_sa`` in ``sk_sac_cmd`` to the park queue (``rq_mem`` in
 ``sk_sac_park``), and one OA211 gate on them takes 2.0 ns for a fanout of
 4, because its load is not buffered before placement. Registering the
 command's SA compare for the park queue would shorten them.
 
-In the present egress run every failing endpoint lies in ``sk_sac``
+In the second attempt's egress run every failing endpoint lies in ``sk_sac``
 (10,268 endpoints to -338.7 ps, and 4 in the ``sk_seq`` part to -84.6 ps).
 The worst path, 58 cells, starts at the replay walker's line (``rp_line``
 in ``sk_sac_park``), passes the park and dispatch selection, the blocked
@@ -1097,8 +1102,8 @@ Layout results
      - 4 (``fakeram7_256x256``)
      - 45,393
      - 35%
-     - floorplan and macro placement done, placement, routing and
-       two-corner timing not finished
+     - floorplan and macro placement done, the run ended during global
+       placement without a result
 
 The figures come from ``make layout LAYOUT_UNIT=sk_lkp``. The four table
 macros take 11,172 um2 of the 16,090 um2 of cell and macro area. On a

@@ -426,5 +426,9 @@ covers it. A row whose test does not exist yet says so.
      - Not written yet. A memory model that returns held write responses
        back to back.
 
-R-11 to R-16 come from a review of the plan that makes SA cache dispatch a
-registered pipeline. They were found before its RTL was written.
+R-11 to R-16 come from a review of a plan that makes SA cache dispatch a
+registered pipeline. In that plan the per-line flags of each candidate are
+read into registers one cycle before admission (stage C), a request is
+admitted in stage A, and the counts and park lists of its line are updated
+in stage B. The pipeline is not in the RTL yet, so these rows apply to the
+plan only, and their fixes are to be built with it.

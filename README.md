@@ -146,10 +146,11 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Egress, N = 1,500 bytes, one CBC packet in two | CBC at least 24 Gb/s, GCM reported | CBC 27.3 Gb/s (M = 197.73), GCM 25.9 Gb/s (M = 208.35) | `make test` (`cbc_overload`) |
 | Egress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 26.7 Gb/s (M = 202.38), GCM 55.3 Gb/s (M = 97.72) | `make test` (`cbc_overload`) |
 | Ingress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 25.7 Gb/s (M = 210.3), GCM 52.0 Gb/s (M = 103.8) | `make test` (`cbc_overload`, ingress) |
-| Line coverage of the RTL, both builds | at least 90% | 98.7% (2,200 of 2,229 line points) | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | 98.6% (1,723 of 1,748) | `make coverage` |
-| Cover points of the test plan | every one hit | 146 of 152 hit | `make coverage` |
+| Line coverage of the RTL, both builds | at least 90% | 98.6% (2,257 of 2,288 line points) | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 98.5% (1,773 of 1,800) | `make coverage` |
+| Cover points of the test plan | every one hit | 146 of 152 hit, the other 6 listed with reasons in `dv/coverage/cover_missed.tsv` | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
+| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 14 min 22 s on 8 cores (83 min of user CPU time); a 2-core run of the present tree has not been made | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
@@ -161,7 +162,9 @@ address to the dispatch of its first packet (egress includes the lease
 write).
 
 Synthesis on ASAP7 (`make -j2 synth`, slow corner, 2.22 ns clock, data pins
-only before placement) of the present tree:
+only before placement) of the tree before the command fence, the refetch
+through the fill slots, the lookup's wait queue and the CBC round-key pairs
+were added. The present tree has not been synthesized at full size.
 
 | Build | Cells | Flops | Macros | Area (um2) | Setup WNS (ps) | Setup TNS (ns) | Failing endpoints |
 |---|---|---|---|---|---|---|---|
@@ -222,19 +225,44 @@ Limits of what is built:
   registered hit line, split the per-line count update and read the
   sequence state RAMs a stage earlier. That removed the command path of
   the first run (-630.2 ps egress, -592.6 ps ingress) and the `sk_seq_ing`
-  read-enable path (-536.3 ps). Reading the blocked flag of the replay head
-  a cycle ahead, and registering the command's SA compare for the park
-  queue, are the next changes. Every unit but `sk_sac` has positive slack
-  in its own `make synth-unit` run.
+  read-enable path (-536.3 ps). A pipelined dispatch, which reads the
+  per-line flags of every candidate into registers a cycle before
+  admission and updates counts and park lists a stage after it, has been
+  planned and reviewed (rows R-11 to R-16 of `doc/design_review.rst`) but
+  is not in the RTL. The sources of the 37 `sk_evt` endpoints were not
+  confirmed: reading the RTL found no `sk_evt` input fed by deep logic,
+  and no full-size ingress netlist of the present tree exists to time
+  them. Every unit but `sk_sac` had positive slack in its own `make
+  synth-unit` run.
+- Commands wait behind a fence on the dispositions of every job dispatched
+  before them, of any SA and on both paths, so while `m_axis_pkt` or
+  `m_axis_rec` is held a command waits for all earlier packets, not only
+  its own SA's. A drop for an SA that is not installed holds no line count
+  and is not waited for if it is still between the lookup and the job queue
+  when the command takes its copy of the job counts.
+- When the lookup's wait queue is full, every SA stalls until an entry
+  leaves. An entry of another SA in a waiting set queues even when a way
+  is free.
+- With 12 or 13 refetches in progress, dispatch reads no contexts. Whether
+  this can deadlock when the refetches wait on lookup results held behind
+  that stop has not been shown either way.
 - A whole build cannot be placed and routed on the project machines. The
   builds have about 1.8 to 2.1 million cells, and the machines have 24 GB,
   route about 30,000 cells an hour, and need about 18 GB for 60,000 cells
   on ASAP7. Layout is therefore run unit by unit (`make layout`), and the
   floorplan of the full egress build has not been run.
 - No unit has been laid out to the end yet. The `sk_lkp` run (`make layout
-  LAYOUT_UNIT=sk_lkp`) had finished its floorplan but not placement and
-  routing, and `sk_evt` and `sk_cbh_eng` have not been laid out, so there
-  are no routed two-corner figures.
+  LAYOUT_UNIT=sk_lkp`) finished its floorplan and ended during global
+  placement without a result, on a machine that ran out of memory more
+  than once meanwhile. `sk_evt` and `sk_cbh_eng` have not been laid out, so
+  there are no routed two-corner figures.
+- CI has been timed on 8 cores only for the present tree (14 min 22 s,
+  `.ci/run`). A 2-core run (`taskset -c 0,1`, job counts from `nproc`) of an
+  earlier tree, which lacked the newest top-level runs, took 121 min 44 s
+  while the machine ran at a load of 25 to 50 from other work, with 83 min
+  of user and 17 min of system CPU time. That figure is over the 80-minute
+  aim and says little about an idle 2-core machine, and no idle 2-core run
+  has been made.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
@@ -290,9 +318,15 @@ Limits of the tests:
   the RAM models, dispatch monitor points), so a renamed internal signal
   breaks every top-level test. Only the ingress `ecc_unc` run checks
   `ECC_UNCORRECTABLE` for an exact value; the others check that it grows.
-- No test covers two commit-time error reports in one cycle, and the
-  counter checks do not reach 32-bit saturation or a loss in the same cycle
-  as a clear of `EVT_LOST`.
+- No test covers two commit-time error reports in one cycle. Counter
+  saturation at 2^32 - 1 and a loss around a clear of a saturated
+  `EVT_LOST` are run only in `test-evt`, from a preloaded counter state,
+  and unit tests do not count toward coverage.
+- The `sk_seq` assertion `a_under_lease` fired after an uncorrectable error
+  on a dirty line when later events moved by a few cycles: in the `test-sac`
+  case `ecc_dirty` with a slower uncached install, and in egress `ecc_six`
+  on the tree before the refetch change. Neither run fails on the present
+  tree, and the cause has not been found.
 - Planted faults m20 and m30 survive and are waived as equivalent by
   reading, without an eqy proof. m17, m41 and m43 survive their tests and
   are proved equivalent by eqy (`dv/mutants/*.eqy`); the proofs of m17 and
