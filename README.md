@@ -322,11 +322,6 @@ Limits of the tests:
   saturation at 2^32 - 1 and a loss around a clear of a saturated
   `EVT_LOST` are run only in `test-evt`, from a preloaded counter state,
   and unit tests do not count toward coverage.
-- The `sk_seq` assertion `a_under_lease` fired after an uncorrectable error
-  on a dirty line when later events moved by a few cycles: in the `test-sac`
-  case `ecc_dirty` with a slower uncached install, and in egress `ecc_six`
-  on the tree before the refetch change. Neither run fails on the present
-  tree, and the cause has not been found.
 - Planted faults m20 and m30 survive and are waived as equivalent by
   reading, without an eqy proof. m17, m41 and m43 survive their tests and
   are proved equivalent by eqy (`dv/mutants/*.eqy`); the proofs of m17 and
