@@ -146,11 +146,11 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Egress, N = 1,500 bytes, one CBC packet in two | CBC at least 24 Gb/s, GCM reported | CBC 27.3 Gb/s (M = 197.73), GCM 25.9 Gb/s (M = 208.35) | `make test` (`cbc_overload`) |
 | Egress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 26.7 Gb/s (M = 202.38), GCM 55.3 Gb/s (M = 97.72) | `make test` (`cbc_overload`) |
 | Ingress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 25.7 Gb/s (M = 210.3), GCM 52.0 Gb/s (M = 103.8) | `make test` (`cbc_overload`, ingress) |
-| Line coverage of the RTL, both builds | at least 90% | 98.6% (2,257 of 2,288 line points) | `make coverage` |
+| Line coverage of the RTL, both builds | at least 90% | 98.6% (2,258 of 2,289 line points) | `make coverage` |
 | Branch coverage of the RTL, both builds | at least 90% | 98.5% (1,773 of 1,800) | `make coverage` |
 | Cover points of the test plan | every one hit | 146 of 152 hit, the other 6 listed with reasons in `dv/coverage/cover_missed.tsv` | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
-| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 14 min 22 s on 8 cores (83 min of user CPU time); a 2-core run of the present tree has not been made | `.ci/run` |
+| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 15 min 24 s on 6 cores (`taskset -c 2-7`, 86 min of user CPU time), beside a 2-core run | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
@@ -256,8 +256,9 @@ Limits of what is built:
   placement without a result, on a machine that ran out of memory more
   than once meanwhile. `sk_evt` and `sk_cbh_eng` have not been laid out, so
   there are no routed two-corner figures.
-- CI has been timed on 8 cores only for the present tree (14 min 22 s,
-  `.ci/run`). A 2-core run (`taskset -c 0,1`, job counts from `nproc`) of an
+- CI of the present tree has been timed on 6 cores (15 min 24 s, `.ci/run`
+  under `taskset -c 2-7`), with a 2-core run of the same tree on the other
+  two cores started beside it. A 2-core run (`taskset -c 0,1`, job counts from `nproc`) of an
   earlier tree, which lacked the newest top-level runs, took 121 min 44 s
   while the machine ran at a load of 25 to 50 from other work, with 83 min
   of user and 17 min of system CPU time. That figure is over the 80-minute
