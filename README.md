@@ -150,7 +150,7 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Branch coverage of the RTL, both builds | at least 90% | 98.5% (1,773 of 1,800) | `make coverage` |
 | Cover points of the test plan | every one hit | 146 of 152 hit, the other 6 listed with reasons in `dv/coverage/cover_missed.tsv` | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
-| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 15 min 24 s on 6 cores (`taskset -c 2-7`, 86 min of user CPU time), beside a 2-core run | `.ci/run` |
+| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 44 min 9 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`), and 15 min 24 s on 6 cores beside it | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
@@ -256,14 +256,10 @@ Limits of what is built:
   placement without a result, on a machine that ran out of memory more
   than once meanwhile. `sk_evt` and `sk_cbh_eng` have not been laid out, so
   there are no routed two-corner figures.
-- CI of the present tree has been timed on 6 cores (15 min 24 s, `.ci/run`
-  under `taskset -c 2-7`), with a 2-core run of the same tree on the other
-  two cores started beside it. A 2-core run (`taskset -c 0,1`, job counts from `nproc`) of an
-  earlier tree, which lacked the newest top-level runs, took 121 min 44 s
-  while the machine ran at a load of 25 to 50 from other work, with 83 min
-  of user and 17 min of system CPU time. That figure is over the 80-minute
-  aim and says little about an idle 2-core machine, and no idle 2-core run
-  has been made.
+- CI was timed once on 2 cores (`CI=true taskset -c 0,1 bash .ci/run` in a
+  fresh clone with an empty HOME, 44 min 9 s) while a 6-core run of the
+  same tree used the other cores for its first 15 minutes, so the 2-core
+  figure shares memory and disk with that run.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
