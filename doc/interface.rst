@@ -30,8 +30,9 @@ every ready and valid driven by the block is low: ``s_axis_pkt_tready``, ``m_axi
 A reset clears the installed map and the fault state of every SA, every
 cached line, every queue and every register to its reset value. Packets inside the block are lost without a
 record. After reset the AXI4-Lite port accepts accesses at once.
-``s_axis_pkt`` accepts a beat only when ``STATUS.READY`` is 1 and
-``CTRL.ENABLE`` is 1. ``STATUS.READY`` rises at most 4,200 cycles after the
+``s_axis_pkt`` starts a packet only when ``STATUS.READY`` is 1 and
+``CTRL.ENABLE`` is 1, and a packet already started is taken to its last
+beat. ``STATUS.READY`` rises at most 4,200 cycles after the
 internal reset releases.
 
 The block can be reset while host memory stays up. ``m_axi`` must then be
@@ -233,11 +234,12 @@ Records
      - both
      - drop
    * - 0x08
-     - SA not installed
+     - SA not installed, and not faulted since its last install
      - both
      - drop
    * - 0x09
-     - SA faulted since its last install
+     - SA faulted since its last install, whether or not it is still
+       installed (this takes precedence over 0x08)
      - both
      - drop
    * - 0x0A
@@ -532,8 +534,19 @@ The block caches 256 SA contexts in 64 sets of 4 ways. The set of SA ``i`` is
 ``i mod 64``. A packet whose SA misses waits for its context to be fetched
 while packets of other SAs pass.
 
-A way is in use while it is being fetched or refetched, replays parked
-packets, or has packets between lookup and disposition. A packet that misses
+A way is in use while it is being fetched or refetched, or replays parked
+packets. It is also in use while it holds packets that are past lookup:
+
+* a packet dropped at dispatch holds it until the drop is dispatched, in
+  either build;
+* a processed egress GCM packet holds it until its job leaves the SA cache,
+  because the job carries the key, template and sequence number;
+* a processed egress CBC packet holds it until the packet has left
+  ``m_axis_pkt``;
+* a processed ingress packet holds it until its commit or release has been
+  written to the line's state.
+
+A packet that misses
 in a set whose four ways are all in use waits in a wait queue of 8 packets,
 and packets behind it go on. It is looked up again when a way of its set is
 free or its SA has been fetched meanwhile, and it sees the installed state
@@ -1278,7 +1291,7 @@ list read 0 and ignore writes.
      - CTRL
      - RW
      - 0x0
-     - bit 0 ENABLE: accept input packets
+     - bit 0 ENABLE: start input packets at packet boundaries
    * - 0x0008
      - STATUS
      - RO
