@@ -17,7 +17,14 @@ module sk_seq_sva (
     input logic [11:0] wr_sa,
     input logic [255:0] block,
     input logic [255:0] bump,
-    input logic [255:0] pending
+    input logic [255:0] pending,
+    input logic        lease_err,
+    input logic [ 7:0] lease_err_line,
+    input logic        fill_take,
+    input logic        snap_take,
+    input logic [ 7:0] op_line,
+    input logic        renew_valid,
+    input logic [ 7:0] renew_line
 );
 
   // Every number is one above the last on its line, so none repeats
@@ -47,24 +54,50 @@ module sk_seq_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid && !wr_ready |=> wr_valid && $stable(wr_kind) && $stable(wr_sa));
 
+  // Track lines whose lease write failed, until their next fill
+  logic [255:0] faulted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      faulted <= '0;
+    end else begin
+      if (fill_take) faulted[op_line] <= 1'b0;
+      if (lease_err) faulted[lease_err_line] <= 1'b1;
+    end
+  end
+
+  // A faulted line asks for no renewal, snapshot or flush
+  a_no_renew_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) renew_valid |-> !faulted[renew_line]);
+
+  a_no_snap_after_error :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_take |-> !faulted[op_line]);
+
 endmodule
 
 bind sk_seq sk_seq_sva u_sk_seq_sva (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .process    (process_s4),
-    .seq_old    (st_s4[63:0]),
-    .seq_new    (seq_next),
-    .counted    (counted_s5),
-    .seq_now    (st_s5[63:0]),
-    .lease_now  (st_s5[127:64]),
-    .credit_used(credit_used),
-    .op_take    (op_take),
-    .wr_valid   (seq_wr_valid),
-    .wr_ready   (mem_wr_ready),
-    .wr_kind    (seq_wr_kind),
-    .wr_sa      (seq_wr_sa),
-    .block      (lease_block),
-    .bump       (lease_bump),
-    .pending    (renew_pending)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .process       (process_s4),
+    .seq_old       (st_s4[63:0]),
+    .seq_new       (seq_next),
+    .counted       (counted_s5),
+    .seq_now       (st_s5[63:0]),
+    .lease_now     (st_s5[127:64]),
+    .credit_used   (credit_used),
+    .op_take       (op_take),
+    .wr_valid      (seq_wr_valid),
+    .wr_ready      (mem_wr_ready),
+    .wr_kind       (seq_wr_kind),
+    .wr_sa         (seq_wr_sa),
+    .block         (lease_block),
+    .bump          (lease_bump),
+    .pending       (renew_pending),
+    .lease_err     (mem_wd_valid && mem_wd_err && mem_wd_kind == SAC_WR_LEASE),
+    .lease_err_line(mem_wd_line),
+    .fill_take     (op_take && ctl_sq_op == SEQ_OP_FILL),
+    .snap_take     (op_take && (ctl_sq_op == SEQ_OP_SNAP || ctl_sq_op == SEQ_OP_FLUSH)),
+    .op_line       (ctl_sq_line),
+    .renew_valid   (seq_renew_valid),
+    .renew_line    (seq_renew_line)
 );

@@ -582,15 +582,14 @@ module sk_seq #(
 
       // Take a finished renewal into the cached lease at the next operation. The
       // renewal stays pending until then, so an older operation still in flight
-      // cannot ask for the same lease again. This comes after the block above so
-      // that a renewal landing in the same cycle releases the line.
+      // cannot ask for the same lease again. A failed renewal stays pending until
+      // the next fill, because its SA has faulted and the packets still in flight
+      // must not write its state again. This comes after the block above so that
+      // a renewal landing in the same cycle releases the line.
       if (mem_wd_valid && mem_wd_kind == SAC_WR_LEASE && renew_pending[mem_wd_line]) begin
-        if (mem_wd_err) begin
-          renew_pending[mem_wd_line] <= 1'b0;
-          lease_block[mem_wd_line]   <= 1'b0;
-        end else begin
-          lease_bump[mem_wd_line]  <= 1'b1;
-          lease_block[mem_wd_line] <= 1'b0;
+        lease_block[mem_wd_line] <= 1'b0;
+        if (!mem_wd_err) begin
+          lease_bump[mem_wd_line] <= 1'b1;
         end
       end
 

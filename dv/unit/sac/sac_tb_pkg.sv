@@ -469,7 +469,10 @@ package sac_tb_pkg;
     int cycle;
     bit read_error[int];
     bit write_error[int];
+    bit [1:0] write_error_resp;
     int pending_writes[int];
+    int aw_count[int];
+    int b_error_count[int];
     int reads;
     int writes;
 
@@ -508,6 +511,7 @@ package sac_tb_pkg;
       lat_min = 20;
       lat_max = 600;
       b_max = 300;
+      write_error_resp = 2'b10;
     endfunction
 
     function int sa_of(bit [63:0] addr);
@@ -622,6 +626,7 @@ package sac_tb_pkg;
               "write ID, offset or length");
         awq.push_back(a);
         pending_writes[sa_of(a.addr)]++;
+        aw_count[sa_of(a.addr)]++;
       end
       vif.m_axi_awready <= ($urandom % 3) != 0;
     endfunction
@@ -656,6 +661,7 @@ package sac_tb_pkg;
         w = bq.pop_front();
         pending_writes[w.sa]--;
         writes++;
+        if (w.err) b_error_count[w.sa]++;
         if (!w.err) begin
           mut = {w.data[1], w.data[0]};
           model.state_write(w.sa, mut);
@@ -667,7 +673,7 @@ package sac_tb_pkg;
       if (bq.size() > 0 && bq[0].due <= cycle && !b_hold) begin
         vif.m_axi_bvalid <= 1;
         vif.m_axi_bid <= 0;
-        vif.m_axi_bresp <= bq[0].err ? 2'b10 : 2'b00;
+        vif.m_axi_bresp <= bq[0].err ? write_error_resp : 2'b00;
         b_busy = 1;
       end
     endfunction

@@ -956,6 +956,82 @@ module tb_sac;
     finish_test("renew_error", e);
   endtask
 
+  // Fail one lease renewal of an SA while its packets stream through
+  task automatic renew_fault(int sa, bit [1:0] resp, string name);
+    bit [7:0] status;
+    bit [63:0] lease_ok;
+    int ev0;
+    int errors0;
+    int aw_after;
+    int guard = 0;
+    install(sa);
+    for (int i = 0; i < 4; i++) send(sa);
+    drain({name, " first lease"});
+    check(host.state(sa)[0] == 1, $sformatf("%s: SA %0d checked out", name, sa));
+    lease_ok = host.lease(sa);
+
+    // Answer the renewal quickly, so later packets are still in the pipeline
+    ev0 = sac_events;
+    errors0 = axi.b_error_count.exists(sa) ? axi.b_error_count[sa] : 0;
+    axi.b_max = 8;
+    axi.write_error_resp = resp;
+    axi.write_error[sa] = 1;
+    for (int i = 0; i < 120; i++) send(sa, KIND_PROCESS, 0, 1);
+    while (!(axi.b_error_count.exists(sa) && axi.b_error_count[sa] > errors0) && guard < 20000)
+    begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 20000, $sformatf("%s: the renewal write of SA %0d got its error", name, sa));
+
+    // Count the writes of the SA after the failing B
+    aw_after = axi.aw_count[sa];
+    repeat (400) @(posedge clk);
+    check(axi.aw_count[sa] == aw_after, $sformatf(
+          "%s: %0d writes of SA %0d after the failed renewal", name, axi.aw_count[sa] - aw_after,
+          sa));
+    drain({name, " stream"});
+    model.installed[sa] = 0;
+    model.faulted[sa] = 1;
+    axi.b_max = 300;
+    axi.write_error_resp = 2'b10;
+    check(sac_events - ev0 == 1, $sformatf("%s: fault events %0d, expected 1", name,
+                                           sac_events - ev0));
+    check(last_fault_sa == sa, $sformatf("%s: fault event SA %0d", name, last_fault_sa));
+    check(host.state(sa)[0] == 1 && host.lease(sa) == lease_ok, $sformatf(
+          "%s: memory LEASE %0d CHECKED_OUT %0d, expected %0d and 1", name, host.lease(sa),
+          host.state(sa)[0], lease_ok));
+    for (int i = 0; i < 10; i++) send(sa);
+    drain({name, " faulted"});
+
+    // Restart at the last lease written without error
+    command(CMD_INSTALL, sa, status);
+    check(status == 0, $sformatf("%s: install status %02h", name, status));
+    model.true_seq[sa] = lease_ok;
+    model.pred_seq[sa] = lease_ok;
+    send(sa);
+    drain({name, " reinstalled"});
+    check(model.true_seq[sa] == lease_ok + 1, $sformatf(
+          "%s: first number after the install %0d, expected %0d", name, model.true_seq[sa],
+          lease_ok + 1));
+    for (int i = 0; i < 100; i++) send(sa);
+    drain({name, " reinstalled traffic"});
+  endtask
+
+  task automatic test_renew_fault();
+    int e = errors;
+    int ready0 = ready_pct;
+    int gap0 = gap_pct;
+    $display("sac: no state write after a failed lease renewal, SLVERR and DECERR");
+    ready_pct = 100;
+    gap_pct = 0;
+    renew_fault(1010, 2'b10, "renewal SLVERR");
+    renew_fault(1011, 2'b11, "renewal DECERR");
+    ready_pct = ready0;
+    gap_pct = gap0;
+    finish_test("renew_fault", e);
+  endtask
+
   task automatic test_rate();
     int e = errors;
     longint unsigned first;
@@ -1464,6 +1540,7 @@ module tb_sac;
         "ecc_dirty": test_ecc_dirty();
         "refetch_error": test_refetch_error();
         "cbc": test_cbc();
+        "renew_fault": test_renew_fault();
         default: $display("sac: no test %s", only);
       endcase
       if (errors != 0 && failed_tests == 0) failed_tests = 1;
@@ -1506,6 +1583,7 @@ module tb_sac;
     ready_pct = 60;
     gap_pct = 10;
     test_reset();
+    test_renew_fault();
 
     $display("sac: %0d jobs, %0d processed, %0d dropped, %0d reads, %0d writes, %0d checks",
              model.jobs, model.processed, model.dropped, axi.reads, axi.writes, checks);
