@@ -123,7 +123,7 @@ Top-level ports
    * - ``irq``
      - out
      - 1
-     - level interrupt
+     - level interrupt, registered
 
 Packet streams
 --------------
@@ -1226,8 +1226,13 @@ AW and the W handshake are done and keeps those from the cycle before BVALID
 is asserted on, and a loss in between may go either way.
 Events never stall traffic.
 
-``IRQ_STATUS.EVENT`` is 1 while the queue holds an event. ``irq`` is high
-while ``IRQ_STATUS & IRQ_MASK`` is not zero.
+``IRQ_STATUS.EVENT`` is 1 while the queue holds an event. ``irq`` is driven
+from a flop that is low in reset, and it is high in the cycle after a cycle
+in which ``IRQ_STATUS & IRQ_MASK`` is not zero. A write to ``IRQ_MASK`` or
+``EVT_POP``, or a write of 1 to ``IRQ_STATUS.OVERFLOW``, changes the
+register in the cycle in which its BVALID is asserted, so ``irq`` follows
+one cycle after BVALID, at the second rising clock edge after the later of
+the AW and W handshakes.
 
 Registers
 ---------

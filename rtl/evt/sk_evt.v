@@ -434,10 +434,19 @@ module sk_evt #(
     end
   end
 
-  // Drive the interrupt
+  // Drive the interrupt from a flop
   wire [SK_IRQ_W-1:0] irq_status = {irq_overflow, ~evq_empty};
+  reg                 irq_q;
 
-  assign irq = |(irq_status & irq_mask);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status & irq_mask);
+    end
+  end
+
+  assign irq = irq_q;
 
   // Buffer the record stream
   wire [REC_CNT_W-1:0] rec_count;
