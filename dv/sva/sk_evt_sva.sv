@@ -37,7 +37,10 @@ module sk_evt_sva (
     input logic        s3_write,
     input logic [ 1:0] op_s1,
     input logic        rd_wait,
-    input logic        ar_pending
+    input logic        ar_pending,
+    input logic [ 1:0] irq_status,
+    input logic [ 1:0] irq_mask,
+    input logic        irq
 );
 
   // Take and offer nothing in reset
@@ -47,6 +50,13 @@ module sk_evt_sva (
   assert property (@(posedge clk)
     !rst_n ##1 !rst_n |-> !s_axil_awready && !s_axil_wready && !s_axil_arready
       && !s_axil_bvalid && !s_axil_rvalid && !m_axis_rec_tvalid && !evt_cmd_valid);
+  a_irq_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !irq);
+
+  // Raise irq one cycle after a masked status bit
+  a_irq_registered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    1'b1 |=> irq == $past(|(irq_status & irq_mask)));
 
   // Hold responses and streams while stalled
   a_b_stable :
@@ -239,5 +249,8 @@ bind sk_evt sk_evt_sva u_sk_evt_sva (
     .s3_write         (s3_write),
     .op_s1            (op_s1),
     .rd_wait          (rd_wait),
-    .ar_pending       (ar_pending)
+    .ar_pending       (ar_pending),
+    .irq_status       (irq_status),
+    .irq_mask         (irq_mask),
+    .irq              (irq)
 );

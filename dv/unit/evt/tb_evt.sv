@@ -507,6 +507,60 @@ module tb_evt #(
     wr(REG_EVT_POP, 32'd1);
   endtask
 
+  // Write both channels at once and sample irq after each following edge
+  task automatic irq_after_write(input logic [15:0] addr, input logic [31:0] data,
+                                 input bit old_level, input bit new_level, input string what);
+    bit aw_done = 0;
+    bit w_done = 0;
+    bit seen[4];
+    bit bvalid_seen[4];
+    @(negedge clk);
+    s_axil_awaddr  = addr;
+    s_axil_wdata   = data;
+    s_axil_wstrb   = 4'hF;
+    s_axil_awvalid = 1'b1;
+    s_axil_wvalid  = 1'b1;
+    s_axil_bready  = 1'b1;
+    while (!(aw_done && w_done)) begin
+      @(posedge clk);
+      if (s_axil_awvalid && s_axil_awready) aw_done = 1;
+      if (s_axil_wvalid && s_axil_wready) w_done = 1;
+      @(negedge clk);
+      if (aw_done) s_axil_awvalid = 1'b0;
+      if (w_done) s_axil_wvalid = 1'b0;
+    end
+    seen[0] = irq;
+    bvalid_seen[0] = s_axil_bvalid;
+    for (int i = 1; i < 4; i++) begin
+      @(negedge clk);
+      seen[i] = irq;
+      bvalid_seen[i] = s_axil_bvalid;
+    end
+    s_axil_bready = 1'b0;
+    check(!bvalid_seen[0] && bvalid_seen[1], $sformatf("%s: BVALID one edge after handshakes", what));
+    check(seen[0] == old_level && seen[1] == old_level, $sformatf(
+          "%s: irq %0b until the edge after BVALID, saw %0b %0b", what, old_level, seen[0], seen[1]));
+    check(seen[2] == new_level && seen[3] == new_level, $sformatf(
+          "%s: irq %0b two edges after handshakes, saw %0b %0b", what, new_level, seen[2], seen[3]));
+  endtask
+
+  // Sample irq after each edge following a one-cycle input
+  task automatic irq_after_input(input int edges, input bit new_level, input string what);
+    bit seen[6];
+    for (int i = 0; i < 6; i++) begin
+      @(negedge clk);
+      if (i == 0) begin
+        sac_evt_valid = 1'b0;
+        sac_evt_lost  = 3'd0;
+      end
+      seen[i] = irq;
+    end
+    for (int i = 0; i < 6; i++) begin
+      check(seen[i] == ((i + 1 >= edges) ? new_level : !new_level), $sformatf(
+            "%s: irq %0b after edge %0d, want it from edge %0d", what, seen[i], i + 1, edges));
+    end
+  endtask
+
   // Answer one running command
   task automatic pulse_done();
     @(negedge clk);
@@ -886,6 +940,32 @@ module tb_evt #(
     wr(REG_EVT_LOST, 32'd0);
     expect_reg(REG_EVT_LOST, 32'd0, "EVT_LOST cleared");
     expect_reg(REG_IRQ_STATUS, 32'h0, "OVERFLOW cleared");
+
+    // Time irq against the status, the mask and the writes
+    $display("evt: irq latency");
+    wr(REG_IRQ_MASK, 32'h0);
+    @(negedge clk);
+    sac_evt_valid = 1'b1;
+    sac_evt_data  = 64'h0100_0DEF_0000_0000;
+    @(negedge clk);
+    sac_evt_valid = 1'b0;
+    repeat (3) @(negedge clk);
+    check(!irq, "irq low for a masked event");
+    irq_after_write(REG_IRQ_MASK, 32'h1, 1'b0, 1'b1, "mask write raises irq");
+    irq_after_write(REG_EVT_POP, 32'd1, 1'b1, 1'b0, "pop to empty drops irq");
+    @(negedge clk);
+    sac_evt_valid = 1'b1;
+    irq_after_input(2, 1'b1, "event into empty queue");
+    irq_after_write(REG_EVT_POP, 32'd1, 1'b1, 1'b0, "second pop to empty drops irq");
+    wr(REG_IRQ_MASK, 32'h2);
+    @(negedge clk);
+    sac_evt_lost = 3'd1;
+    irq_after_input(3, 1'b1, "loss raises irq through OVERFLOW");
+    irq_after_write(REG_IRQ_STATUS, 32'h2, 1'b1, 1'b0, "OVERFLOW clear drops irq");
+    wr(REG_IRQ_MASK, 32'h1);
+    wr(REG_EVT_LOST, 32'd0);
+    expect_reg(REG_EVT_COUNT, 32'd0, "queue empty after irq latency checks");
+    expect_reg(REG_EVT_LOST, 32'd0, "EVT_LOST cleared after irq latency checks");
 
     // Overflow the event queue
     $display("evt: overflow");
