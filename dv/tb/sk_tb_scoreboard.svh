@@ -81,6 +81,7 @@ class sk_cmd_window;
   longint unsigned last_rec_order;
   int processed;
   int dropped;
+  bit fault_on_drop;
 
   function sk_window_cmd add(bit install, longint unsigned issued);
     sk_window_cmd c = new();
@@ -700,6 +701,12 @@ class sk_scoreboard;
               "order: SA %0d record of ordinal %0d left after a later one", w.sa, d.pkt.ordinal));
         w.last_rec_order = d.order;
         w.dropped++;
+      end
+
+      // Fault the model at the first drop for a fault, which shows where the SA faulted
+      if (w.fault_on_drop && !d.as_packet && d.word[59:52] == 8'h09) begin
+        skm_fault(w.sa);
+        w.fault_on_drop = 0;
       end
 
       predict_now(d.pkt);

@@ -6,6 +6,8 @@ typedef class sk_cbc_tests;
 typedef class sk_cover_tests;
 typedef class sk_corner_tests;
 typedef class sk_fence_tests;
+typedef class sk_renew_tests;
+typedef class sk_irq_tests;
 
 class sk_tests;
   sk_env env;
@@ -64,6 +66,14 @@ class sk_tests;
       "cmd_fence", "ecc_six", "set_wait": begin
         sk_fence_tests fence_tests = new(env);
         fence_tests.run_test(name, found);
+      end
+      "renew_err": begin
+        sk_renew_tests renew_tests = new(env);
+        renew_tests.run_test(name, found);
+      end
+      "irq_latency": begin
+        sk_irq_tests irq_tests = new(env);
+        irq_tests.run_test(name, found);
       end
       default: found = 0;
     endcase
