@@ -717,8 +717,8 @@ and pre-checks of the same line are forwarded from the stages that have not
 yet written the RAMs. ``seq_rel_valid`` names the line of a request once
 the request's state write has reached the RAMs, six cycles after the
 request for commits and releases alike, and ``sk_sac`` then lowers the
-line's packet count. The window size is the parameter ``WIN_SIZE`` (1,024
-in the product, 16 in proofs).
+line's packet count. The window size is the parameter ``WIN_SIZE``, 1,024
+in both builds. No proof or test instantiates the unit at another size.
 
 Packet operations use the RAM read ports on even cycles and commit-path
 requests (commits, releases, scrubs) on odd ones. Every RAM write lands in

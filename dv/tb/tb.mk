@@ -39,8 +39,7 @@ TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 
 	renew_err:80 renew_err:81 irq_latency:82
 
 # Runs of TB_RUNS that fail on the present RTL, reported without failing test-top
-# renew_err: a refused renewal write is followed by a further state write of the SA
-TB_KNOWN_FAIL ?= renew_err:80 renew_err:81
+TB_KNOWN_FAIL ?=
 
 # Single run: make tb-run TEST=<name> SEED=<n> [TB_PLUSARGS=...]
 TEST ?= smoke

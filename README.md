@@ -150,6 +150,8 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Branch coverage of the RTL, both builds | at least 90% | 98.5% (1,773 of 1,800) | `make coverage` |
 | Cover points of the test plan | every one hit | 146 of 152 hit, the other 6 listed with reasons in `dv/coverage/cover_missed.tsv` | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
+| Proof of the replay commit (a sequence number accepted at most once, the window changed only at an accepted commit) | proved at a 16-packet window | missed: no proof exists | `make formal` |
+| Proof of single disposition (one delivery, exception or drop record per input packet) | proved at four cache entries | missed: no proof exists | `make formal` |
 | CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 44 min 9 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`), and 15 min 24 s on 6 cores beside it | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
 
@@ -297,6 +299,15 @@ Limits of the tests:
   the lost event may be out of reach from the ports. They are listed with
   their reasons in `dv/coverage/cover_missed.tsv`. Unit tests are not
   included in the coverage figures.
+- The two proofs that the requirements name are not written, so neither
+  runs in `make formal` and neither has a concurrent SVA counterpart: the
+  replay commit of `sk_seq_ing` at a 16-packet window, and single
+  disposition at four cache entries. No formal harness instantiates
+  `sk_seq_ing` or the SA cache. Both hold their per-line state in RAMs of
+  256 lines, and the line count is a fixed definition of the build, so
+  either proof first needs an abstract RAM model for the proof and a way
+  to reduce the cache, and the single-disposition rule also needs a split
+  of the whole block into parts small enough to prove.
 - `make formal` runs its proofs at reduced sizes: the `sk_lkp` table at 4
   sets of 4 ways, the `sk_buf` free list at 16 pages and the CBC collector
   at 4 slots. There is no proof of the SA cache, and the collector proof
