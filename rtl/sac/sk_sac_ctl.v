@@ -118,7 +118,6 @@ module sk_sac_ctl #(
     input  wire         seq_res_unc,
     input  wire [ 63:0] seq_res_seq,
     input  wire         seq_snap_fail,
-    input  wire         seq_snap_unc,
     input  wire [ 11:0] seq_snap_sa,
     input  wire         seq_wr_valid,
     input  wire [ 11:0] seq_wr_sa,
@@ -833,9 +832,7 @@ module sk_sac_ctl #(
   assign fr_drop = ln_drop[fr_line];
 
   // Uncorrectable reads found: dispatch, commit and write-back snapshot
-  // Count a failed snapshot only when its own read was uncorrectable, not when
-  // the line was poisoned by a refused fetch or a failed refetch
-  assign ecc_unc = {1'b0, dsp_ecc_unc} + {1'b0, seq_cm_unc_valid} + {1'b0, seq_snap_unc};
+  assign ecc_unc = {1'b0, dsp_ecc_unc} + {1'b0, seq_cm_unc_valid} + {1'b0, seq_snap_fail};
 
   // Unpack the table
   genvar gl;

@@ -45,9 +45,8 @@ module sk_seq_ing #(
     output wire        seq_res_unc,
     output wire [63:0] seq_res_seq,
 
-    // Snapshot of a faulted line, and whether its own read was uncorrectable
+    // Snapshot of a faulted line
     output reg        seq_snap_fail,
-    output reg        seq_snap_unc,
     output reg [11:0] seq_snap_sa,
 
     // State write request
@@ -1068,7 +1067,6 @@ module sk_seq_ing #(
       h2_valid <= 1'b0;
       h2_age <= SEQ_AGE_OLD;
       seq_snap_fail <= 1'b0;
-      seq_snap_unc  <= 1'b0;
       seq_snap_sa <= {SK_SA_W{1'b0}};
       seq_cv_valid <= 1'b0;
       seq_cv_ok <= 1'b0;
@@ -1217,7 +1215,6 @@ module sk_seq_ing #(
       end
 
       seq_snap_fail <= v_s5 & (kind_s5 == SEQ_KIND_SNAP) & fault_s5;
-      seq_snap_unc  <= v_s5 & (kind_s5 == SEQ_KIND_SNAP) & unc_s5;
       seq_snap_sa   <= sa_s5;
       seq_ecc_corr  <= count_row_s3 | count_lim_s3;
     end

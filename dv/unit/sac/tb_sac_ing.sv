@@ -49,7 +49,6 @@ module tb_sac_ing;
   int sac_events;
   int last_fault_sa = -1;
   int unc_count;
-  int corr_count;
   int rf_starts;
   longint unsigned cycles;
   longint rf_start_at[int];
@@ -256,7 +255,6 @@ module tb_sac_ing;
         last_status = vif.sac_cmd_done_status;
       end
       if (vif.rst_n) unc_count += int'(vif.sac_ecc_uncorr);
-      if (vif.rst_n) corr_count += int'(vif.sac_ecc_corr);
       vif.sac_job_ready <= vif.rst_n;
     end
   end
@@ -664,65 +662,6 @@ module tb_sac_ing;
     finish_test("checked_out", e);
   endtask
 
-  // Put an ingress context with CHECKED_OUT set into host memory and install it
-  task automatic install_checked_out(int sa);
-    SaCtx c = new(sa);
-    bit [7:0] status;
-    c.flags[FLG_INGRESS] = 1;
-    c.flags[FLG_ESN] = 0;
-    c.flags[FLG_CBC] = 0;
-    c.seq = 64'd1000;
-    c.state = 32'd1;
-    host.put_ctx(sa, c);
-    model.ctx[sa] = c;
-    command(CMD_INSTALL, sa, status);
-    check(status == 0, $sformatf("install of SA %0d status %02h", sa, status));
-  endtask
-
-  task automatic test_checked_out_counts();
-    int e = errors;
-    int u0 = unc_count;
-    int c0 = corr_count;
-    int spacing[$] = '{0, 6, 12, 20, 30, 40, 50, 60, 70, 80, 90, 100, 117, 140};
-    int lat_min0 = axi.lat_min;
-    int lat_max0 = axi.lat_max;
-    bit [7:0] status;
-    $display("sac_ing: a line refused for CHECKED_OUT counts no ECC error at a flush or eviction");
-    axi.lat_min = 40;
-    axi.lat_max = 40;
-
-    // Flush at spacings around the fetch
-    foreach (spacing[i]) begin
-      int sa = 3100 + i;
-      install_checked_out(sa);
-      send(sa, 1001);
-      repeat (spacing[i]) @(posedge clk);
-      command(CMD_FLUSH, sa, status);
-      expect_jobs(sa, 1001, 1, KIND_DROP, RSN_SA_FAULTED, "packet on a checked-out SA");
-      job_q.delete();
-      $display("sac_ing: flush %0d cycles after the packet, status %02h", spacing[i], status);
-    end
-
-    // Evict a refused line with misses of four other SAs of its set
-    install_checked_out(3130);
-    send(3130, 1001);
-    expect_jobs(3130, 1001, 1, KIND_DROP, RSN_SA_FAULTED, "packet on a checked-out SA");
-    job_q.delete();
-    for (int k = 1; k <= 4; k++) begin
-      install(3130 - 64 * k);
-      send(3130 - 64 * k, 1001);
-    end
-    wait_jobs(4, "packets of the evicting SAs");
-    job_q.delete();
-    repeat (200) @(posedge clk);
-
-    check(unc_count == u0, $sformatf("uncorrectable count rose by %0d, expected 0", unc_count - u0));
-    check(corr_count == c0, $sformatf("corrected count rose by %0d, expected 0", corr_count - c0));
-    axi.lat_min = lat_min0;
-    axi.lat_max = lat_max0;
-    finish_test("checked_out_counts", e);
-  endtask
-
   task automatic test_rf_read_error();
     int e = errors;
     int ev0 = sac_events;
@@ -992,7 +931,6 @@ module tb_sac_ing;
     test_commit_dirty();
     test_dispatch_dirty();
     test_checked_out();
-    test_checked_out_counts();
     test_rf_read_error();
     test_rf_fail_inflight();
     test_rf_third();
