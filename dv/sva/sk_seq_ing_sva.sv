@@ -22,6 +22,8 @@ module sk_seq_ing_sva (
     input logic       rel_valid,
     input logic [7:0] rel_line,
     input logic       res_valid,
+    input logic       snap_fail,
+    input logic       snap_unc,
     input logic [2:0] credit_used,
     input logic       wr_valid,
     input logic       wr_ready,
@@ -109,6 +111,10 @@ module sk_seq_ing_sva (
       op_take && op == OP_PKT, 5
   ));
 
+  // An uncorrectable snapshot read always loses the snapshot
+  a_snap_unc_lost :
+  assert property (@(posedge clk) disable iff (!rst_n) snap_unc |-> snap_fail);
+
   // Write queue credits and a held request
   a_credit :
   assert property (@(posedge clk) disable iff (!rst_n) credit_used <= 3'd4);
@@ -167,6 +173,8 @@ bind sk_seq_ing sk_seq_ing_sva u_sk_seq_ing_sva (
     .rel_valid  (seq_rel_valid),
     .rel_line   (seq_rel_line),
     .res_valid  (seq_res_valid),
+    .snap_fail  (seq_snap_fail),
+    .snap_unc   (seq_snap_unc),
     .credit_used(credit_used),
     .wr_valid   (seq_wr_valid),
     .wr_ready   (mem_wr_ready),

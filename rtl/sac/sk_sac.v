@@ -196,6 +196,7 @@ module sk_sac #(
   wire          seq_res_unc;
   wire [  63:0] seq_res_seq;
   wire          seq_snap_fail;
+  wire          seq_snap_unc;
   wire [  11:0] seq_snap_sa;
   wire          seq_wr_valid;
   wire [  11:0] seq_wr_sa;
@@ -334,6 +335,7 @@ module sk_sac #(
       .seq_res_unc        (seq_res_unc),
       .seq_res_seq        (seq_res_seq),
       .seq_snap_fail      (seq_snap_fail),
+      .seq_snap_unc       (seq_snap_unc),
       .seq_snap_sa        (seq_snap_sa),
       .seq_wr_valid       (seq_wr_valid),
       .seq_wr_sa          (seq_wr_sa),
@@ -434,7 +436,9 @@ module sk_sac #(
       assign seq_cv_valid  = 1'b0;
       assign seq_cv_ok     = 1'b0;
       assign seq_cv_fault  = 1'b0;
+      // An egress fault is always the request's own uncorrectable read
       assign seq_res_unc   = seq_res_fault;
+      assign seq_snap_unc  = seq_snap_fail;
       assign seq_cm_unc_valid = 1'b0;
       assign seq_cm_unc_line = 8'd0;
 
@@ -471,6 +475,7 @@ module sk_sac #(
         .seq_res_unc    (seq_res_unc),
         .seq_res_seq    (seq_res_seq),
         .seq_snap_fail  (seq_snap_fail),
+        .seq_snap_unc   (seq_snap_unc),
         .seq_snap_sa    (seq_snap_sa),
         .seq_wr_valid   (seq_wr_valid),
         .mem_wr_ready   (seq_wr_ready),

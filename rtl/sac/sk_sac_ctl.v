@@ -118,6 +118,7 @@ module sk_sac_ctl #(
     input  wire         seq_res_unc,
     input  wire [ 63:0] seq_res_seq,
     input  wire         seq_snap_fail,
+    input  wire         seq_snap_unc,
     input  wire [ 11:0] seq_snap_sa,
     input  wire         seq_wr_valid,
     input  wire [ 11:0] seq_wr_sa,
@@ -831,8 +832,8 @@ module sk_sac_ctl #(
   assign cm_flt_sa = {ln_tag[cu_line], cu_line[SK_LINE_W-1:2]};
   assign fr_drop = ln_drop[fr_line];
 
-  // Uncorrectable reads found: dispatch, commit and write-back snapshot
-  assign ecc_unc = {1'b0, dsp_ecc_unc} + {1'b0, seq_cm_unc_valid} + {1'b0, seq_snap_fail};
+  // Count uncorrectable reads of dispatch, commit and write-back snapshot
+  assign ecc_unc = {1'b0, dsp_ecc_unc} + {1'b0, seq_cm_unc_valid} + {1'b0, seq_snap_unc};
 
   // Unpack the table
   genvar gl;

@@ -45,8 +45,9 @@ module sk_seq_ing #(
     output wire        seq_res_unc,
     output wire [63:0] seq_res_seq,
 
-    // Snapshot of a faulted line
+    // Snapshot of a faulted line, and whether its own read was uncorrectable
     output reg        seq_snap_fail,
+    output reg        seq_snap_unc,
     output reg [11:0] seq_snap_sa,
 
     // State write request
@@ -229,6 +230,7 @@ module sk_seq_ing #(
   reg                      skip_s5;
   reg                      fault_s5;
   reg                      unc_s5;
+  reg                      read_unc_s5;
   reg                      drop_s5;
   reg  [              7:0] rsn_s5;
   reg  [             63:0] res_seq_s5;
@@ -927,6 +929,7 @@ module sk_seq_ing #(
     skip_s5 <= skip_s4;
     fault_s5 <= fault_s4;
     unc_s5 <= unc_s4 & ~poison[line_s4];
+    read_unc_s5 <= unc_s4;
     drop_s5 <= pk_drop_hard | pk_drop_below | pk_drop_replay;
     rsn_s5 <= pk_drop_hard ? SK_RSN_HARD_LIFETIME :
         (pk_drop_below ? SK_RSN_BELOW_WINDOW : SK_RSN_REPLAY);
@@ -1067,6 +1070,7 @@ module sk_seq_ing #(
       h2_valid <= 1'b0;
       h2_age <= SEQ_AGE_OLD;
       seq_snap_fail <= 1'b0;
+      seq_snap_unc <= 1'b0;
       seq_snap_sa <= {SK_SA_W{1'b0}};
       seq_cv_valid <= 1'b0;
       seq_cv_ok <= 1'b0;
@@ -1214,7 +1218,9 @@ module sk_seq_ing #(
         seq_evt_data <= {SK_EVT_SOFT_EXPIRY, 4'd0, sa_s5, 40'd0};
       end
 
+      // A snapshot fails on any fault of its line but counts only its own bad read
       seq_snap_fail <= v_s5 & (kind_s5 == SEQ_KIND_SNAP) & fault_s5;
+      seq_snap_unc  <= v_s5 & (kind_s5 == SEQ_KIND_SNAP) & read_unc_s5;
       seq_snap_sa   <= sa_s5;
       seq_ecc_corr  <= count_row_s3 | count_lim_s3;
     end

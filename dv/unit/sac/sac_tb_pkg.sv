@@ -618,7 +618,9 @@ package sac_tb_pkg;
       if (vif.m_axi_awvalid && vif.m_axi_awready) begin
         a.addr = vif.m_axi_awaddr;
         a.len = vif.m_axi_awlen + 1;
-        check(vif.m_axi_awid == 0 && vif.m_axi_awaddr[8:0] == 9'h0C0 && vif.m_axi_awlen == 1,
+        // Ingress evictions and flushes also write the window, in six beats
+        check(vif.m_axi_awid == 0 && vif.m_axi_awaddr[8:0] == 9'h0C0 &&
+                  (vif.m_axi_awlen == 1 || (model.ingress && vif.m_axi_awlen == 5)),
               "write ID, offset or length");
         awq.push_back(a);
         pending_writes[sa_of(a.addr)]++;

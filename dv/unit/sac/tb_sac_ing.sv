@@ -896,6 +896,162 @@ module tb_sac_ing;
     finish_test("rf_commit_race", e);
   endtask
 
+  // Snapshot failures and snapshot writes, by SA
+  int snap_fails[int];
+  int snap_writes[int];
+
+  always @(posedge clk) begin
+    if (vif.rst_n) begin
+      if (u_dut.seq_snap_fail) begin
+        snap_fails[int'(u_dut.seq_snap_sa)] = snap_fails[int'(u_dut.seq_snap_sa)] + 1;
+      end
+      if (u_dut.seq_wr_valid && u_dut.seq_wr_ready && u_dut.seq_wr_kind != 2'd0) begin
+        snap_writes[int'(u_dut.seq_wr_sa)] = snap_writes[int'(u_dut.seq_wr_sa)] + 1;
+      end
+    end
+  end
+
+  // Write an ingress context with CHECKED_OUT set and install it
+  task automatic install_checked_out(int sa);
+    SaCtx c = new(sa);
+    bit [7:0] status;
+    c.flags[FLG_INGRESS] = 1;
+    c.flags[FLG_ESN] = 0;
+    c.flags[FLG_CBC] = 0;
+    c.flags[FLG_TUNNEL] = 1;
+    c.seq = 64'd1000;
+    c.state = 32'd1;
+    host.put_ctx(sa, c);
+    model.ctx[sa] = c;
+    command(CMD_INSTALL, sa, status);
+    check(status == 0, $sformatf("install of SA %0d status %02h", sa, status));
+  endtask
+
+  // Wait until the SA's packet has reached lookup and the line is allocated
+  task automatic wait_cached(int sa);
+    int guard = 0;
+    while (line_of(sa) < 0 && guard < 2000) begin
+      @(posedge clk);
+      guard++;
+    end
+    check(guard < 2000, $sformatf("SA %0d is fetched", sa));
+  endtask
+
+  task automatic test_checked_out_flush();
+    int e = errors;
+    int u0 = unc_count;
+    int ev0 = sac_events;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int snapped = 0;
+    int count = 0;
+    bit [7:0] status;
+    $display("sac_ing: a flush of a line whose fetch found CHECKED_OUT set, swept by cycle");
+    axi.lat_min = 40;
+    axi.lat_max = 40;
+    for (int d = 0; d <= 120; d += 2) begin
+      int sa = 3300 + d / 2;
+      int u1 = unc_count;
+      install_checked_out(sa);
+      send(sa, 1001);
+      wait_cached(sa);
+      repeat (d) @(posedge clk);
+      command(CMD_FLUSH, sa, status);
+      expect_jobs(sa, 1001, 1, KIND_DROP, RSN_SA_FAULTED, $sformatf("delay %0d packet", d));
+      job_q.delete();
+      repeat (20) @(posedge clk);
+      check(status == 8'h04, $sformatf("delay %0d: flush status %02h, expected 04", d, status));
+      check(!snap_writes.exists(sa), $sformatf("delay %0d: %0d snapshot writes, expected none", d,
+                                              snap_writes.exists(sa) ? snap_writes[sa] : 0));
+      check(unc_count == u1, $sformatf("delay %0d: uncorrectable count %0d, expected 0", d,
+                                       unc_count - u1));
+      if (snap_fails.exists(sa)) snapped++;
+      count++;
+    end
+    $display("sac_ing: %0d of %0d flushes took a snapshot that failed", snapped, count);
+    check(snapped > 0, "the sweep reaches a flush snapshot of the faulted line");
+    check(unc_count == u0, $sformatf("uncorrectable count %0d, expected 0", unc_count - u0));
+    check(sac_events - ev0 == count, $sformatf("fault events %0d, expected %0d",
+                                               sac_events - ev0, count));
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("checked_out_flush", e);
+  endtask
+
+  // Fill the set of a line whose fetch found CHECKED_OUT set with four other SAs
+  task automatic test_checked_out_evict();
+    int e = errors;
+    int u0 = unc_count;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int snapped = 0;
+    bit ok;
+    $display("sac_ing: an eviction of a line whose fetch found CHECKED_OUT set, swept by cycle");
+    axi.lat_min = 40;
+    axi.lat_max = 40;
+    for (int d = 0; d <= 100; d += 4) begin
+      int set = 20 + d / 4;
+      int sa = 2 * 64 + set;
+      int u1 = unc_count;
+      install_checked_out(sa);
+      for (int k = 0; k < 4; k++) install((3 + k) * 64 + set);
+      send(sa, 1001);
+      wait_cached(sa);
+      repeat (d) @(posedge clk);
+      for (int k = 0; k < 4; k++) send((3 + k) * 64 + set, 1001);
+      wait_jobs(5, $sformatf("delay %0d jobs", d));
+      foreach (job_q[i]) begin
+        job_t j = job_q[i];
+        if (j.sa == sa) begin
+          check(j.kind == KIND_DROP && j.rsn == RSN_SA_FAULTED, $sformatf(
+                "delay %0d: SA %0d kind %0d reason %02h", d, j.sa, j.kind, j.rsn));
+        end else begin
+          check(j.kind == KIND_PROCESS, $sformatf("delay %0d: SA %0d kind %0d reason %02h", d,
+                                                  j.sa, j.kind, j.rsn));
+          commit(j, 1, ok);
+        end
+      end
+      job_q.delete();
+      repeat (20) @(posedge clk);
+      check(line_of(sa) < 0, $sformatf("delay %0d: the faulted line has left the cache", d));
+      check(!snap_writes.exists(sa), $sformatf("delay %0d: %0d snapshot writes, expected none", d,
+                                              snap_writes.exists(sa) ? snap_writes[sa] : 0));
+      check(unc_count == u1, $sformatf("delay %0d: uncorrectable count %0d, expected 0", d,
+                                       unc_count - u1));
+      if (snap_fails.exists(sa)) snapped++;
+    end
+    $display("sac_ing: %0d evictions took a snapshot that failed", snapped);
+    check(unc_count == u0, $sformatf("uncorrectable count %0d, expected 0", unc_count - u0));
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("checked_out_evict", e);
+  endtask
+
+  // A flush whose own read of the window is uncorrectable
+  task automatic test_snap_unc();
+    int e = errors;
+    int u0 = unc_count;
+    int sa = 3500;
+    bit ok;
+    bit [7:0] status;
+    $display("sac_ing: a flush snapshot that reads an uncorrectable window word");
+    install(sa);
+    send(sa, 1001);
+    expect_jobs(sa, 1001, 1, KIND_PROCESS, 0, "packet before the flush");
+    commit(job_q.pop_front(), 1, ok);
+    check(ok, "commit accepted");
+    repeat (50) @(posedge clk);
+    check(line_of(sa) >= 0, "the line is cached");
+    if (line_of(sa) >= 0) break_window(line_of(sa));
+    command(CMD_FLUSH, sa, status);
+    repeat (20) @(posedge clk);
+    check(status == 8'h04, $sformatf("flush status %02h, expected 04", status));
+    check(snap_fails.exists(sa), "the snapshot fails");
+    check(!snap_writes.exists(sa), "no snapshot write");
+    check(unc_count - u0 == 1, $sformatf("uncorrectable count %0d, expected 1", unc_count - u0));
+    finish_test("snap_unc", e);
+  endtask
+
   // Main sequence
   initial begin
     host = new();
@@ -935,6 +1091,9 @@ module tb_sac_ing;
     test_rf_fail_inflight();
     test_rf_third();
     test_rf_commit_race();
+    test_checked_out_flush();
+    test_checked_out_evict();
+    test_snap_unc();
 
     if (errors != 0 && failed_tests == 0) failed_tests = 1;
     $display("sac_ing: %0d passed, %0d failed", passed_tests, failed_tests);

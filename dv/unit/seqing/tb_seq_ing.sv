@@ -126,6 +126,7 @@ module tb_seq_ing;
   logic          seq_res_unc;
   logic [  63:0] seq_res_seq;
   logic          seq_snap_fail;
+  logic          seq_snap_unc;
   logic [  11:0] seq_snap_sa;
   logic          seq_wr_valid;
   logic          mem_wr_ready = 1'b0;
@@ -190,6 +191,7 @@ module tb_seq_ing;
       .seq_res_unc     (seq_res_unc),
       .seq_res_seq     (seq_res_seq),
       .seq_snap_fail   (seq_snap_fail),
+      .seq_snap_unc    (seq_snap_unc),
       .seq_snap_sa     (seq_snap_sa),
       .seq_wr_valid    (seq_wr_valid),
       .mem_wr_ready    (mem_wr_ready),
@@ -244,6 +246,7 @@ module tb_seq_ing;
   bit    [  63:0] m_soft_p        [LINES];
   bit    [  63:0] m_hard_p        [LINES];
   bit             m_ram_bad       [LINES];
+  bit             m_row_bad       [LINES];
   bit             m_lim_bad       [LINES];
   bit             m_lim_valid     [LINES];
   bit             m_held          [LINES];
@@ -259,6 +262,7 @@ module tb_seq_ing;
   wr_t            wr_q            [    $];
   bit    [  63:0] evt_q           [    $];
   bit    [  11:0] fail_q          [    $];
+  bit             fail_unc_q      [    $];
   op_t            op_q            [    $];
   cm_t            cm_q            [    $];
   cm_t            retry_q         [    $];
@@ -283,6 +287,7 @@ module tb_seq_ing;
   int             cm_lat = 12;
   int             ecc_expect;
   int             ecc_seen;
+  int             snap_unc_seen;
   int             ops_taken;
   int             cms_taken;
   int             pkts_checked;
@@ -458,6 +463,7 @@ module tb_seq_ing;
     m_poison[l] = o.mut[256] && !refetch;
     m_win[l] = o.win & win_mask();
     m_ram_bad[l] = 1'b0;
+    m_row_bad[l] = 1'b0;
     m_lim_valid[l] = 1'b0;
     m_held[l] = 1'b0;
     if (refetch) begin
@@ -479,8 +485,11 @@ module tb_seq_ing;
       m_poison[l]  = 1'b1;
       m_ram_bad[l] = 1'b0;
     end
+    // The snapshot fails on a faulted line and counts an ECC error only when its
+    // own read finds the stored row uncorrectable
     if (m_poison[l]) begin
       fail_q.push_back(m_sa[l]);
+      fail_unc_q.push_back(m_row_bad[l]);
       return;
     end
     w.sa   = m_sa[l];
@@ -814,7 +823,16 @@ module tb_seq_ing;
           error("unexpected lost snapshot");
         end else begin
           void'(fail_q.pop_front());
+          if (seq_snap_unc != fail_unc_q[0]) begin
+            error($sformatf("lost snapshot of SA %0d counted %0d uncorrectable reads, want %0d",
+                            seq_snap_sa, seq_snap_unc, fail_unc_q[0]));
+          end
+          void'(fail_unc_q.pop_front());
         end
+      end
+      if (seq_snap_unc) begin
+        snap_unc_seen++;
+        if (!seq_snap_fail) error("uncorrectable snapshot read without a lost snapshot");
       end
       if (seq_ecc_corr) begin
         ecc_seen++;
@@ -1132,6 +1150,7 @@ module tb_seq_ing;
     wr_q.delete();
     evt_q.delete();
     fail_q.delete();
+    fail_unc_q.delete();
     retry_q.delete();
     rf_hold_valid  = 1'b0;
     rf_fault_valid = 1'b0;
@@ -1382,6 +1401,7 @@ module tb_seq_ing;
       m_lim_bad[l] = 1'b1;
     end else begin
       m_ram_bad[l] = 1'b1;
+      m_row_bad[l] = 1'b1;
     end
   endtask
 
@@ -1459,6 +1479,44 @@ module tb_seq_ing;
     fill_line(l, 1'b1, 64'd500, random_win());
     send_pkt(l, 32'd501);
     finish_test("checked_out", e0);
+  endtask
+
+  // Snapshots of lines faulted by CHECKED_OUT count no ECC error, and a
+  // snapshot whose own read is uncorrectable counts exactly one
+  task automatic test_snap_unc();
+    int e0 = errors;
+    int l = 15;
+    int unc0;
+    for (int flush = 0; flush < 2; flush++) begin
+      unc0 = snap_unc_seen;
+      fill_line(l, 1'b0, 64'd700, random_win(), 64'd0, 64'd0, 3'b001);
+      send_pkt(l, 32'd701);
+      drain();
+      snap_line(l, flush[0]);
+      drain();
+      if (snap_unc_seen != unc0) begin
+        error($sformatf("%s of a CHECKED_OUT line: %0d uncorrectable reads, want 0",
+                        flush ? "flush" : "eviction", snap_unc_seen - unc0));
+      end
+    end
+    for (int flush = 0; flush < 2; flush++) begin
+      unc0 = snap_unc_seen;
+      fill_line(l, 1'b0, 64'd900, random_win());
+      send_pkt(l, 32'd901);
+      drain();
+      inject(l, flush, 2);
+      snap_line(l, flush[0]);
+      drain();
+      m_ecc_busy[l] = 1'b0;
+      if (snap_unc_seen - unc0 != 1) begin
+        error($sformatf("%s with an uncorrectable read: %0d uncorrectable reads, want 1",
+                        flush ? "flush" : "eviction", snap_unc_seen - unc0));
+      end
+    end
+    fill_line(l, 1'b0, 64'd1100, random_win());
+    send_pkt(l, 32'd1101);
+    drain();
+    finish_test("snap_unc", e0);
   endtask
 
   // Reset in mid-traffic, then an operation in the first cycle after it
@@ -1823,6 +1881,7 @@ module tb_seq_ing;
     test_ecc_single();
     test_ecc_double();
     test_checked_out();
+    test_snap_unc();
     test_credit();
     test_rate();
     test_history();
