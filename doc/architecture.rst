@@ -732,7 +732,9 @@ operation after a fill and read by commits. A fetched context with
 CHECKED_OUT set, a failed snapshot or ``rf_fault`` poisons the line: every
 later packet operation returns ``seq_res_fault``, which dispatch turns into
 a 0x09 drop and an SA fault, and a snapshot returns ``seq_snap_fail``
-without a write. An uncorrectable word read by a packet operation returns
+without a write. A lost snapshot also raises ``seq_snap_unc`` when its own
+state or window read was uncorrectable, and only that flag counts in
+``ECC_UNCORRECTABLE``. An uncorrectable word read by a packet operation returns
 ``seq_res_fault`` with ``seq_res_unc`` for that packet only, and dispatch
 decides between a refetch and a fault by the line's dirty flag.
 
