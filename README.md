@@ -236,6 +236,18 @@ Limits of what is built:
   and no full-size ingress netlist of the present tree exists to time
   them. Every unit but `sk_sac` had positive slack in its own `make
   synth-unit` run.
+- Only lease-kind write errors mark a line bad in the SA cache control. A
+  flush write that is answered with an error faults the SA, but its line
+  can still be evicted and written back, and packets still in the
+  sequence pipeline can ask for a renewal. Faults that the cache control
+  finds itself (an uncorrectable word at dispatch or at a commit) do not
+  reach `sk_seq`, so packets already in its pipeline can still ask for a
+  renewal after the SA-fault event. A flush already queued when a renewal
+  fails can still be written after the failing response. These were found
+  by reading the RTL and have no test.
+- In ingress a packet or commit whose own read is uncorrectable on a line
+  that is already poisoned for another reason is not counted in
+  `ECC_UNCORRECTABLE`.
 - Commands wait behind a fence on the dispositions of every job dispatched
   before them, of any SA and on both paths, so while `m_axis_pkt` or
   `m_axis_rec` is held a command waits for all earlier packets, not only
@@ -253,11 +265,23 @@ Limits of what is built:
   route about 30,000 cells an hour, and need about 18 GB for 60,000 cells
   on ASAP7. Layout is therefore run unit by unit (`make layout`), and the
   floorplan of the full egress build has not been run.
-- No unit has been laid out to the end yet. The `sk_lkp` run (`make layout
-  LAYOUT_UNIT=sk_lkp`) finished its floorplan and ended during global
-  placement without a result, on a machine that ran out of memory more
-  than once meanwhile. `sk_evt` and `sk_cbh_eng` have not been laid out, so
-  there are no routed two-corner figures.
+- No unit has been laid out to the end yet, so there are no routed
+  two-corner figures. The `sk_lkp` run (`make layout LAYOUT_UNIT=sk_lkp`)
+  ended during global placement without a result. The `sk_evt` run (`make
+  layout LAYOUT_UNIT=sk_evt`, 55,224 cells after synthesis) passed
+  placement, clock-tree synthesis and global routing and was stopped in
+  its first detailed-routing pass, which had reached 30% with about 18 GB
+  in use. After clock-tree synthesis its setup WNS and TNS were 0 at the
+  slow corner (worst slack +2.72 ps). After global routing the paths from
+  `rst_n` to the AXI4-Lite readies had +3.16 ps (`s_axil_awready`), +4.33
+  ps (`s_axil_wready`) and +39.31 ps (`s_axil_arready`), and the unit had
+  a WNS of -5.05 ps and a TNS of -7.95 ps on paths from
+  `m_axis_pkt_tkeep` to the byte counters. Hold repair on the reset tree
+  adds about 190 ps to the ready paths, so their margin may change after
+  detailed routing. `sk_cbh_eng` has not been laid out. The `sk_lkp` and
+  `sk_cbh_eng` netlists have no path from an input to an output, so their
+  SDCs give every port half the period. In `sk_evt` the ports that are
+  block ports take the block's 600 ps budgets.
 - CI was timed once on 2 cores (`CI=true taskset -c 0,1 bash .ci/run` in a
   fresh clone with an empty HOME, 44 min 9 s) while a 6-core run of the
   same tree used the other cores for its first 15 minutes, so the 2-core
