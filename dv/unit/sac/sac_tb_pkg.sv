@@ -476,6 +476,26 @@ package sac_tb_pkg;
     int reads;
     int writes;
 
+    // Write addresses by SA, and those raised after a failing B of the SA
+    int aw_kind_q[$];
+    bit aw_open;
+    bit aw_err;
+    int aw_new[int];
+    bit gate[int];
+    int late[int];
+    int late_cycle[int];
+    int late_kind[int];
+    int b_err_cycle[int];
+    int flush_aw_cycle[int];
+
+    // Fail the first write of one kind of one SA, optionally holding AWREADY after it
+    int kind_error_sa;
+    int kind_error_kind;
+    int kind_error_stop;
+    bit hold_aw_on_err;
+    bit aw_hold;
+    int aw_release_at;
+
     typedef struct {
       int id;
       int sa;
@@ -488,6 +508,7 @@ package sac_tb_pkg;
     typedef struct {
       bit [63:0] addr;
       int len;
+      bit err;
     } aw_t;
     typedef struct {
       int sa;
@@ -512,6 +533,8 @@ package sac_tb_pkg;
       lat_max = 600;
       b_max = 300;
       write_error_resp = 2'b10;
+      kind_error_sa = -1;
+      kind_error_stop = -1;
     endfunction
 
     function int sa_of(bit [63:0] addr);
@@ -544,6 +567,9 @@ package sac_tb_pkg;
       wbeats.delete();
       bq.delete();
       pending_writes.delete();
+      aw_kind_q.delete();
+      aw_open = 0;
+      aw_hold = 0;
       r_busy = 0;
       b_busy = 0;
     endfunction
@@ -619,9 +645,43 @@ package sac_tb_pkg;
 
     function void step_aw();
       aw_t a;
+      int sa;
+      int kind;
+
+      // Classify a newly raised write address by the kind of its slot
+      if (vif.m_axi_awvalid && !aw_open) begin
+        sa = sa_of(vif.m_axi_awaddr);
+        kind = (aw_kind_q.size() > 0) ? aw_kind_q.pop_front() : -1;
+        aw_new[sa]++;
+        aw_err = 0;
+        if (kind == 2) flush_aw_cycle[sa] = cycle;
+        if (sa == kind_error_sa && kind == kind_error_kind) begin
+          aw_err = 1;
+          kind_error_sa = -1;
+        end else if (sa == kind_error_sa && kind == kind_error_stop) begin
+          kind_error_sa = -1;
+        end
+        if (gate.exists(sa) && gate[sa]) begin
+          if (late[sa] == 0) begin
+            late_cycle[sa] = cycle - b_err_cycle[sa];
+            late_kind[sa] = kind;
+          end
+          late[sa]++;
+          $display("sac: write of SA %0d, kind %0d, raised %0d cycles after its failing B", sa,
+                   kind, cycle - b_err_cycle[sa]);
+        end
+      end
+      aw_open = vif.m_axi_awvalid && !vif.m_axi_awready;
+
       if (vif.m_axi_awvalid && vif.m_axi_awready) begin
         a.addr = vif.m_axi_awaddr;
         a.len = vif.m_axi_awlen + 1;
+        a.err = aw_err;
+        if (aw_err && hold_aw_on_err) begin
+          aw_hold = 1;
+          aw_release_at = 0;
+        end
+        aw_err = 0;
         // Ingress evictions and flushes also write the window, in six beats
         check(vif.m_axi_awid == 0 && vif.m_axi_awaddr[8:0] == 9'h0C0 &&
                   (vif.m_axi_awlen == 1 || (model.ingress && vif.m_axi_awlen == 5)),
@@ -630,7 +690,8 @@ package sac_tb_pkg;
         pending_writes[sa_of(a.addr)]++;
         aw_count[sa_of(a.addr)]++;
       end
-      vif.m_axi_awready <= ($urandom % 3) != 0;
+      if (aw_hold && aw_release_at != 0 && cycle >= aw_release_at) aw_hold = 0;
+      vif.m_axi_awready <= !aw_hold && (($urandom % 3) != 0);
     endfunction
 
     function void step_w();
@@ -650,6 +711,7 @@ package sac_tb_pkg;
         if (bq.size() > 0 && bq[$].due > w.due) w.due = bq[$].due;
         w.err = write_error.exists(w.sa) && write_error[w.sa];
         if (w.err) write_error[w.sa] = 0;
+        w.err |= awq[0].err;
         void'(awq.pop_front());
         bq.push_back(w);
       end
@@ -663,7 +725,12 @@ package sac_tb_pkg;
         w = bq.pop_front();
         pending_writes[w.sa]--;
         writes++;
-        if (w.err) b_error_count[w.sa]++;
+        if (w.err) begin
+          b_error_count[w.sa]++;
+          gate[w.sa] = 1;
+          b_err_cycle[w.sa] = cycle;
+          if (aw_hold) aw_release_at = cycle + 8;
+        end
         if (!w.err) begin
           mut = {w.data[1], w.data[0]};
           model.state_write(w.sa, mut);

@@ -365,6 +365,7 @@ module tb_sac;
     cmd_tag++;
     cmd_done_seen = 0;
     while (!vif.sac_cmd_ready) @(posedge clk);
+    if (op == CMD_INSTALL) axi.gate[sa] = 0;
     vif.evt_cmd_valid <= 1;
     vif.evt_cmd_op <= 4'(op);
     vif.evt_cmd_sa <= 12'(sa);
@@ -1494,6 +1495,393 @@ module tb_sac;
     finish_test("reset", e);
   endtask
 
+  // Kind of every write address raised, and the cycle each flush write is taken
+  localparam int WR_LEASE = 0;
+  localparam int WR_FLUSH = 2;
+  int flush_take_cycle[int];
+  int renew_at[int];
+
+  always @(posedge clk) begin
+    if (axi != null && vif.rst_n) begin
+      if (u_dut.u_mem.mem_aw_load) begin
+        axi.aw_kind_q.push_back(int'(u_dut.u_mem.mem_wb_kind[u_dut.u_mem.mem_wb_aw]));
+      end
+      if (u_dut.ctl_wr_valid && u_dut.mem_wr_ready && u_dut.ctl_wr_kind == 2'(WR_FLUSH)) begin
+        flush_take_cycle[int'(u_dut.ctl_wr_sa)] = axi.cycle;
+      end
+      if (u_dut.seq_renew_valid) renew_at[int'(u_dut.seq_renew_line)] = axi.cycle;
+    end
+  end
+
+  function automatic int late_writes(int sa);
+    return axi.late.exists(sa) ? axi.late[sa] : 0;
+  endfunction
+
+  function automatic int new_writes(int sa);
+    return axi.aw_new.exists(sa) ? axi.aw_new[sa] : 0;
+  endfunction
+
+  function automatic bit [511:0] host_mut(int sa);
+    return {host.get(sa * 16 + 7), host.get(sa * 16 + 6)};
+  endfunction
+
+  // Check that an SA faulted on a failed write left host memory at its lease
+  task automatic check_left_at_lease(int sa, bit [63:0] start, string name);
+    check(late_writes(sa) == 0, $sformatf(
+          "%s: %0d writes of SA %0d raised after its failing B, the first after %0d cycles",
+          name, late_writes(sa), sa, axi.late_cycle.exists(sa) ? axi.late_cycle[sa] : 0));
+    check(host.seq(sa) == start && host.lease(sa) == start + STEP && host.state(sa)[0] == 1,
+          $sformatf("%s: memory SEQ %0d LEASE %0d CHECKED_OUT %0d, expected %0d %0d 1", name,
+                    host.seq(sa), host.lease(sa), host.state(sa)[0], start, start + STEP));
+    check(line_of(sa) < 0, $sformatf("%s: the faulted line of SA %0d left the cache", name, sa));
+  endtask
+
+  // Reinstall an SA and check that its numbers continue above the lease
+  task automatic reinstall_at_lease(int sa, bit [63:0] start, string name);
+    bit [7:0] status;
+    $display("sac: %s: reinstall SA %0d", name, sa);
+    command(CMD_INSTALL, sa, status);
+    check(status == 0, $sformatf("%s: install status %02h", name, status));
+    for (int i = 0; i < 4; i++) send(sa);
+    drain({name, " reinstalled"});
+    check(model.true_seq[sa] == start + STEP + 4, $sformatf(
+          "%s: last number after the install %0d, expected %0d", name, model.true_seq[sa],
+          start + STEP + 4));
+  endtask
+
+  // Press the set of an SA with three rounds of three packets of four other SAs
+  task automatic press_set(int sa, string name);
+    $display("sac: %s: packets of four other SAs of the set", name);
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 1; k <= 4; k++) for (int i = 0; i < 3; i++) send((sa + 64 * k) % 4096);
+      drain({name, " set pressed"});
+    end
+  endtask
+
+  // Warm a dirty SA, then fail the B response of its flush write
+  task automatic flush_fail(int sa, bit [1:0] resp, string name, output bit [63:0] start,
+                            output int ev0);
+    SaCtx c;
+    bit [7:0] status;
+    int berr0;
+    c = new(sa);
+    install(sa, c);
+    start = c.seq;
+    for (int i = 0; i < 10; i++) send(sa);
+    drain({name, " warm"});
+    check(host.seq(sa) == start && host.lease(sa) == start + STEP && host.state(sa)[0] == 1,
+          $sformatf("%s: lease write of SA %0d", name, sa));
+
+    $display("sac: %s: flush of SA %0d answered with response %0d", name, sa, resp);
+    ev0 = sac_events;
+    berr0 = axi.b_error_count.exists(sa) ? axi.b_error_count[sa] : 0;
+    axi.write_error_resp = resp;
+    axi.write_error[sa] = 1;
+    command(CMD_FLUSH, sa, status);
+    check(status == 8'h04, $sformatf("%s: flush status %02h, expected 04", name, status));
+    check(axi.b_error_count[sa] == berr0 + 1, $sformatf("%s: the flush write failed", name));
+    axi.write_error_resp = 2'b10;
+    repeat (20) @(posedge clk);
+    check(sac_events - ev0 == 1 && last_fault_sa == sa, $sformatf(
+          "%s: fault events %0d, expected 1 for SA %0d", name, sac_events - ev0, sa));
+    model.installed[sa] = 0;
+    model.faulted[sa] = 1;
+    for (int i = 0; i < 3; i++) send(sa);
+    drain({name, " faulted"});
+  endtask
+
+  task automatic test_flush_fail_evict();
+    int e = errors;
+    int sa = 3400;
+    int ev0;
+    bit [63:0] start;
+    $display("sac: a failed flush write, then evictions in the set");
+    for (int k = 1; k <= 4; k++) install(sa + 64 * k);
+    flush_fail(sa, 2'b10, "flush_fail_evict", start, ev0);
+    press_set(sa, "flush_fail_evict");
+    repeat (200) @(posedge clk);
+    check_left_at_lease(sa, start, "flush_fail_evict");
+    check(sac_events - ev0 == 1, "flush_fail_evict: no further fault event");
+    reinstall_at_lease(sa, start, "flush_fail_evict");
+    finish_test("flush_fail_evict", e);
+  endtask
+
+  task automatic test_flush_fail_uninstall();
+    int e = errors;
+    int sa = 3410;
+    int ev0;
+    bit [7:0] status;
+    bit [63:0] start;
+    $display("sac: a failed flush write, then an uninstall");
+    flush_fail(sa, 2'b11, "flush_fail_uninstall", start, ev0);
+    command(CMD_UNINSTALL, sa, status);
+    check(status == 8'h00, $sformatf("flush_fail_uninstall: uninstall status %02h, expected 00",
+                                     status));
+    repeat (300) @(posedge clk);
+    check_left_at_lease(sa, start, "flush_fail_uninstall");
+    check(sac_events - ev0 == 1, "flush_fail_uninstall: no further fault event");
+    reinstall_at_lease(sa, start, "flush_fail_uninstall");
+    finish_test("flush_fail_uninstall", e);
+  endtask
+
+  task automatic test_flush_fail_invalidate();
+    int e = errors;
+    int sa = 3420;
+    int ev0;
+    bit [7:0] status;
+    bit [63:0] start;
+    $display("sac: a failed flush write, then an invalidate");
+    flush_fail(sa, 2'b10, "flush_fail_invalidate", start, ev0);
+    command(CMD_INVALIDATE, sa, status);
+    check(status == 8'h00, $sformatf("flush_fail_invalidate: invalidate status %02h, expected 00",
+                                     status));
+    repeat (300) @(posedge clk);
+    check_left_at_lease(sa, start, "flush_fail_invalidate");
+    check(sac_events - ev0 == 1, "flush_fail_invalidate: no further fault event");
+    reinstall_at_lease(sa, start, "flush_fail_invalidate");
+    finish_test("flush_fail_invalidate", e);
+  endtask
+
+  // Install an ESN SA whose lease saturates with fewer than LOW numbers left, so that
+  // every processed packet asks for a renewal
+  task automatic install_saturated(int sa, int left);
+    SaCtx c = new(sa);
+    c.flags[FLG_ESN] = 1;
+    c.seq = 64'hFFFF_FFFF_FFFF_FFFF - 64'(left);
+    install(sa, c);
+  endtask
+
+  task automatic test_flush_fail_renew();
+    int e = errors;
+    int ready0 = ready_pct;
+    int gap0 = gap_pct;
+    int b_max0 = axi.b_max;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int failed = 0;
+    int asked = 0;
+    int written = 0;
+    $display("sac: renewals asked by packets in flight when the flush write fails");
+    ready_pct = 100;
+    axi.b_max = 30;
+    axi.lat_min = 20;
+    axi.lat_max = 60;
+    for (int trial = 0; trial < 12; trial++) begin
+      int sa = 3730 + trial;
+      int ev0;
+      int line;
+      int guard = 0;
+      bit [7:0] status;
+      install_saturated(sa, 62);
+      gap_pct = 0;
+      for (int i = 0; i < 30; i++) send(sa);
+      drain("flush_fail_renew warm");
+      repeat (100) @(posedge clk);
+      line = line_of(sa);
+      ev0 = sac_events;
+
+      // Fail the flush write of the SA, wherever it falls among the renewals
+      axi.write_error_resp = 2'b11;
+      axi.kind_error_sa = sa;
+      axi.kind_error_kind = WR_FLUSH;
+      axi.kind_error_stop = -1;
+      // Spread the packets, so that some pass lookup after the flush write fails
+      gap_pct = 75;
+      for (int i = 0; i < 28; i++) send(sa, KIND_PROCESS, 0, 1);
+      repeat (10 + 3 * trial) @(posedge clk);
+      command_async(CMD_FLUSH, sa);
+      while (!async_done && guard++ < 20000) @(posedge clk);
+      check(async_done, "flush_fail_renew: flush completes");
+      check(async_status == 8'h04, $sformatf("flush_fail_renew trial %0d: flush status %02h", trial,
+                                             async_status));
+      drain("flush_fail_renew stream");
+      repeat (300) @(posedge clk);
+      axi.write_error_resp = 2'b10;
+      axi.kind_error_sa = -1;
+      model.installed[sa] = 0;
+      model.faulted[sa] = 1;
+      check(axi.b_err_cycle.exists(sa), $sformatf("flush_fail_renew trial %0d: the flush write failed",
+                                                  trial));
+      if (axi.b_err_cycle.exists(sa)) failed++;
+      if (axi.b_err_cycle.exists(sa) && line >= 0 && renew_at.exists(line) &&
+          renew_at[line] > axi.b_err_cycle[sa]) begin
+        asked++;
+      end
+      check(late_writes(sa) == 0, $sformatf(
+            "flush_fail_renew trial %0d: %0d writes of SA %0d raised after its failing B, the first of kind %0d after %0d cycles",
+            trial, late_writes(sa), sa, axi.late_kind.exists(sa) ? axi.late_kind[sa] : -1,
+            axi.late_cycle.exists(sa) ? axi.late_cycle[sa] : 0));
+      check(sac_events - ev0 == 1 && last_fault_sa == sa, $sformatf(
+            "flush_fail_renew trial %0d: fault events %0d, expected 1", trial, sac_events - ev0));
+      if (late_writes(sa) > 0) written++;
+      for (int i = 0; i < 3; i++) send(sa);
+      drain("flush_fail_renew faulted");
+    end
+    $display("sac: %0d flush writes failed, %0d with a renewal asked after the failing B, %0d with a write raised after it",
+             failed, asked, written);
+    ready_pct = ready0;
+    gap_pct = gap0;
+    axi.b_max = b_max0;
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("flush_fail_renew", e);
+  endtask
+
+  task automatic test_queued_write_cancel();
+    int e = errors;
+    int ready0 = ready_pct;
+    int gap0 = gap_pct;
+    int b_max0 = axi.b_max;
+    int lat_min0 = axi.lat_min;
+    int lat_max0 = axi.lat_max;
+    int clean = 0;
+    int raised = 0;
+    int queued = 0;
+    int after = 0;
+    int sas = 2;
+    int trials = 48;
+    int step = 1;
+    int base = 10;
+    void'($value$plusargs("QWC_SAS=%d", sas));
+    void'($value$plusargs("QWC_TRIALS=%d", trials));
+    void'($value$plusargs("QWC_STEP=%d", step));
+    void'($value$plusargs("QWC_BASE=%d", base));
+    void'($value$plusargs("QWC_BMAX=%d", b_max0));
+    $display("sac: a flush write queued behind a failing renewal of its SA");
+    ready_pct = 100;
+    gap_pct = 0;
+    axi.b_max = 8;
+    axi.lat_min = 20;
+    axi.lat_max = 60;
+    for (int trial = 0; trial < trials; trial++) begin
+      int sa = 3800 + sas * trial;
+      int ev0;
+      int guard = 0;
+      int berr;
+      int issue;
+      for (int k = 0; k < sas; k++) install_saturated(sa + k, 60);
+      for (int i = 0; i < 30; i++) for (int k = 0; k < sas; k++) send(sa + k);
+      drain("queued_write_cancel warm");
+      repeat (100) @(posedge clk);
+      ev0 = sac_events;
+
+      // Fail the next renewal raised ahead of the flush write and hold AWREADY after it
+      for (int i = 0; i < 24; i++) begin
+        send(sa, KIND_PROCESS, 0, 1);
+        for (int k = 1; k < sas; k++) send(sa + k);
+      end
+      repeat (base + step * trial) @(posedge clk);
+      axi.write_error_resp = 2'b10;
+      axi.kind_error_kind = WR_LEASE;
+      axi.kind_error_stop = WR_FLUSH;
+      axi.hold_aw_on_err = 1;
+      axi.kind_error_sa = sa;
+      issue = axi.cycle;
+      command_async(CMD_FLUSH, sa);
+      while (!async_done && guard++ < 20000) @(posedge clk);
+      check(async_done, "queued_write_cancel: flush completes");
+      drain("queued_write_cancel stream");
+      repeat (300) @(posedge clk);
+      axi.kind_error_sa = -1;
+      axi.hold_aw_on_err = 0;
+
+      $display("sac: trial %0d: flush write taken %0d, raised %0d, failing B %0d cycles after the command",
+               trial, flush_take_cycle.exists(sa) ? flush_take_cycle[sa] - issue : -1,
+               axi.flush_aw_cycle.exists(sa) ? axi.flush_aw_cycle[sa] - issue : -1,
+               axi.b_err_cycle.exists(sa) ? axi.b_err_cycle[sa] - issue : -1);
+      // Sort the trial by where the flush write was when the renewal failed
+      if (!axi.b_err_cycle.exists(sa)) begin
+        clean++;
+        check(async_status == 8'h00, $sformatf("queued_write_cancel trial %0d: flush status %02h",
+                                               trial, async_status));
+        continue;
+      end
+      berr = axi.b_err_cycle[sa];
+      model.installed[sa] = 0;
+      model.faulted[sa] = 1;
+      if (axi.flush_aw_cycle.exists(sa) && axi.flush_aw_cycle[sa] <= berr) begin
+        raised++;
+      end else if (flush_take_cycle.exists(sa) && flush_take_cycle[sa] < berr) begin
+        queued++;
+        $display("sac: trial %0d: flush write queued %0d cycles before the failing B", trial,
+                 berr - flush_take_cycle[sa]);
+        check(async_status == 8'h04, $sformatf(
+              "queued_write_cancel trial %0d: queued flush status %02h, expected 04", trial,
+              async_status));
+      end else begin
+        after++;
+        check(async_status == 8'h04, $sformatf(
+              "queued_write_cancel trial %0d: flush after the fault, status %02h, expected 04",
+              trial, async_status));
+      end
+      check(late_writes(sa) == 0, $sformatf(
+            "queued_write_cancel trial %0d: %0d writes of SA %0d raised after its failing B, the first of kind %0d after %0d cycles",
+            trial, late_writes(sa), sa, axi.late_kind.exists(sa) ? axi.late_kind[sa] : -1,
+            axi.late_cycle.exists(sa) ? axi.late_cycle[sa] : 0));
+      check(sac_events - ev0 == 1 && last_fault_sa == sa, $sformatf(
+            "queued_write_cancel trial %0d: fault events %0d, expected 1", trial,
+            sac_events - ev0));
+    end
+    $display("sac: renewal not failed %0d, flush raised before the failing B %0d, queued %0d, taken after %0d",
+             clean, raised, queued, after);
+    check(queued > 0, "a flush write waits in the write slots when the renewal fails");
+    axi.write_error_resp = 2'b10;
+    ready_pct = ready0;
+    gap_pct = gap0;
+    axi.b_max = b_max0;
+    axi.lat_min = lat_min0;
+    axi.lat_max = lat_max0;
+    finish_test("queued_write_cancel", e);
+  endtask
+
+  task automatic test_snap_unc_evict();
+    int e = errors;
+    int sa = 3450;
+    int ev0 = sac_events;
+    int u0 = unc_count;
+    int aw0;
+    int line;
+    bit [7:0] status;
+    bit [63:0] start;
+    SaCtx c;
+    $display("sac: a flush snapshot that reads an uncorrectable sequence word, then evictions");
+    for (int k = 1; k <= 4; k++) install(sa + 64 * k);
+    c = new(sa);
+    install(sa, c);
+    start = c.seq;
+    for (int i = 0; i < 10; i++) send(sa);
+    drain("snap_unc_evict warm");
+    line = line_of(sa);
+    check(line >= 0 && u_dut.u_ctl.ln_dirty[line], "snap_unc_evict: the line is dirty");
+    if (line >= 0) break_word(line, 4, 0);
+
+    $display("sac: snap_unc_evict: flush of SA %0d", sa);
+    aw0 = new_writes(sa);
+    command(CMD_FLUSH, sa, status);
+    check(status == 8'h04, $sformatf("snap_unc_evict: flush status %02h, expected 04", status));
+    repeat (20) @(posedge clk);
+    check(sac_events - ev0 == 1 && last_fault_sa == sa, $sformatf(
+          "snap_unc_evict: fault events %0d, expected 1 for SA %0d", sac_events - ev0, sa));
+    model.installed[sa] = 0;
+    model.faulted[sa] = 1;
+    for (int i = 0; i < 3; i++) send(sa);
+    drain("snap_unc_evict faulted");
+    press_set(sa, "snap_unc_evict");
+    command(CMD_UNINSTALL, sa, status);
+    check(status == 8'h00, $sformatf("snap_unc_evict: uninstall status %02h, expected 00", status));
+    repeat (300) @(posedge clk);
+    check(new_writes(sa) == aw0, $sformatf("snap_unc_evict: %0d writes of SA %0d after the flush",
+                                           new_writes(sa) - aw0, sa));
+
+    // A discarded line is not read again, so the word is counted once
+    check(unc_count - u0 == 1, $sformatf("snap_unc_evict: uncorrectable count %0d, expected 1",
+                                         unc_count - u0));
+    check_left_at_lease(sa, start, "snap_unc_evict");
+    check(sac_events - ev0 == 1, "snap_unc_evict: no further fault event");
+    reinstall_at_lease(sa, start, "snap_unc_evict");
+    finish_test("snap_unc_evict", e);
+  endtask
+
   // Main sequence
   initial begin
     host = new();
@@ -1541,6 +1929,12 @@ module tb_sac;
         "refetch_error": test_refetch_error();
         "cbc": test_cbc();
         "renew_fault": test_renew_fault();
+        "flush_fail_evict": test_flush_fail_evict();
+        "flush_fail_uninstall": test_flush_fail_uninstall();
+        "flush_fail_invalidate": test_flush_fail_invalidate();
+        "flush_fail_renew": test_flush_fail_renew();
+        "queued_write_cancel": test_queued_write_cancel();
+        "snap_unc_evict": test_snap_unc_evict();
         default: $display("sac: no test %s", only);
       endcase
       if (errors != 0 && failed_tests == 0) failed_tests = 1;
@@ -1584,6 +1978,12 @@ module tb_sac;
     gap_pct = 10;
     test_reset();
     test_renew_fault();
+    test_flush_fail_evict();
+    test_flush_fail_uninstall();
+    test_flush_fail_invalidate();
+    test_flush_fail_renew();
+    test_queued_write_cancel();
+    test_snap_unc_evict();
 
     $display("sac: %0d jobs, %0d processed, %0d dropped, %0d reads, %0d writes, %0d checks",
              model.jobs, model.processed, model.dropped, axi.reads, axi.writes, checks);

@@ -55,6 +55,7 @@ module tb_sac_ing;
   longint fill_issue_at[int];
   int resume_cycles[int];
   int fill_cycles[int];
+  string only;
 
   // Clock
   initial begin
@@ -338,6 +339,7 @@ module tb_sac_ing;
     cmd_tag++;
     cmd_done_seen = 0;
     while (!vif.sac_cmd_ready) @(posedge clk);
+    if (op == CMD_INSTALL) axi.gate[sa] = 0;
     vif.evt_cmd_valid <= 1;
     vif.evt_cmd_op <= 4'(op);
     vif.evt_cmd_sa <= 12'(sa);
@@ -1052,6 +1054,121 @@ module tb_sac_ing;
     finish_test("snap_unc", e);
   endtask
 
+  // Kind of every write address raised
+  always @(posedge clk) begin
+    if (axi != null && vif.rst_n && u_dut.u_mem.mem_aw_load) begin
+      axi.aw_kind_q.push_back(int'(u_dut.u_mem.mem_wb_kind[u_dut.u_mem.mem_wb_aw]));
+    end
+  end
+
+  function automatic bit [1535:0] host_mut(int sa);
+    bit [1535:0] m;
+    for (int k = 0; k < 6; k++) m[256*k+:256] = host.get(sa * 16 + 6 + k);
+    return m;
+  endfunction
+
+  // Commit the jobs of other SAs and check that those of the faulted SA drop
+  task automatic settle_jobs(int sa, string what);
+    bit ok;
+    job_t jobs[$] = job_q;
+    job_q.delete();
+    foreach (jobs[i]) begin
+      job_t j = jobs[i];
+      if (j.sa == sa) begin
+        check(j.kind == KIND_DROP && j.rsn == RSN_SA_FAULTED, $sformatf(
+              "%s: SA %0d kind %0d reason %02h, expected a 0x09 drop", what, j.sa, j.kind, j.rsn));
+      end else begin
+        check(j.kind == KIND_PROCESS, $sformatf("%s: SA %0d kind %0d reason %02h", what, j.sa,
+                                                j.kind, j.rsn));
+        if (j.kind == KIND_PROCESS) commit(j, 1, ok);
+      end
+    end
+  endtask
+
+  // Commit packets of an SA, then fail the B response of its flush write
+  task automatic flush_fail_ing(int sa, string name, output bit [1535:0] mut0, output int ev0);
+    bit ok;
+    bit [7:0] status;
+    int berr0;
+    install(sa);
+    for (int i = 1; i <= 3; i++) send(sa, 1000 + i);
+    expect_jobs(sa, 1001, 3, KIND_PROCESS, 0, {name, " first jobs"});
+    while (job_q.size() > 0) begin
+      commit(job_q.pop_front(), 1, ok);
+      check(ok, $sformatf("%s: commit accepted", name));
+    end
+    repeat (50) @(posedge clk);
+    check(line_of(sa) >= 0 && u_dut.u_ctl.ln_dirty[line_of(sa)], $sformatf(
+          "%s: the line of SA %0d is dirty", name, sa));
+    check(host.state(sa)[0] == 1 && host.seq(sa) == 1000, $sformatf(
+          "%s: the fetch left SEQ 1000 with CHECKED_OUT set", name));
+    mut0 = host_mut(sa);
+
+    $display("sac_ing: %s: flush of SA %0d answered with SLVERR", name, sa);
+    ev0 = sac_events;
+    berr0 = axi.b_error_count.exists(sa) ? axi.b_error_count[sa] : 0;
+    axi.write_error[sa] = 1;
+    command(CMD_FLUSH, sa, status);
+    check(status == 8'h04, $sformatf("%s: flush status %02h, expected 04", name, status));
+    check(axi.b_error_count[sa] == berr0 + 1, $sformatf("%s: the flush write failed", name));
+    repeat (20) @(posedge clk);
+    check(sac_events - ev0 == 1 && last_fault_sa == sa, $sformatf(
+          "%s: fault events %0d, expected 1 for SA %0d", name, sac_events - ev0, sa));
+    send(sa, 1004);
+    expect_jobs(sa, 1004, 1, KIND_DROP, RSN_SA_FAULTED, {name, " packet after the fault"});
+    job_q.delete();
+  endtask
+
+  // Check that the faulted SA was not written and left the cache
+  task automatic check_unwritten(int sa, bit [1535:0] mut0, string name);
+    int late = axi.late.exists(sa) ? axi.late[sa] : 0;
+    check(late == 0, $sformatf("%s: %0d writes of SA %0d raised after its failing B, the first after %0d cycles",
+                               name, late, sa, axi.late_cycle.exists(sa) ? axi.late_cycle[sa] : 0));
+    check(host_mut(sa) == mut0, $sformatf(
+          "%s: host memory of SA %0d changed, SEQ %0d CHECKED_OUT %0d", name, sa, host.seq(sa),
+          host.state(sa)[0]));
+    check(line_of(sa) < 0, $sformatf("%s: the faulted line of SA %0d left the cache", name, sa));
+  endtask
+
+  task automatic test_flush_fail_evict_ing();
+    int e = errors;
+    int sa = 3506;
+    int ev0;
+    bit [1535:0] mut0;
+    $display("sac_ing: a failed flush write, then evictions in the set");
+    for (int k = 1; k <= 4; k++) install(sa + 64 * k);
+    flush_fail_ing(sa, "flush_fail_evict_ing", mut0, ev0);
+    $display("sac_ing: flush_fail_evict_ing: packets of four other SAs of the set");
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 1; k <= 4; k++) begin
+        for (int i = 0; i < 3; i++) send(sa + 64 * k, 1001 + 3 * round + i);
+      end
+      wait_jobs(12, "flush_fail_evict_ing set pressed");
+      settle_jobs(sa, "flush_fail_evict_ing");
+    end
+    repeat (300) @(posedge clk);
+    check_unwritten(sa, mut0, "flush_fail_evict_ing");
+    check(sac_events - ev0 == 1, "flush_fail_evict_ing: no further fault event");
+    finish_test("flush_fail_evict_ing", e);
+  endtask
+
+  task automatic test_flush_fail_uninstall_ing();
+    int e = errors;
+    int sa = 3507;
+    int ev0;
+    bit [7:0] status;
+    bit [1535:0] mut0;
+    $display("sac_ing: a failed flush write, then an uninstall");
+    flush_fail_ing(sa, "flush_fail_uninstall_ing", mut0, ev0);
+    command(CMD_UNINSTALL, sa, status);
+    check(status == 8'h00, $sformatf("flush_fail_uninstall_ing: uninstall status %02h, expected 00",
+                                     status));
+    repeat (300) @(posedge clk);
+    check_unwritten(sa, mut0, "flush_fail_uninstall_ing");
+    check(sac_events - ev0 == 1, "flush_fail_uninstall_ing: no further fault event");
+    finish_test("flush_fail_uninstall_ing", e);
+  endtask
+
   // Main sequence
   initial begin
     host = new();
@@ -1080,6 +1197,19 @@ module tb_sac_ing;
     vif.rst_n <= 1;
     @(posedge clk);
 
+    // Run one test on its own when asked
+    if ($value$plusargs("ONLY=%s", only)) begin
+      case (only)
+        "snap_unc": test_snap_unc();
+        "flush_fail_evict_ing": test_flush_fail_evict_ing();
+        "flush_fail_uninstall_ing": test_flush_fail_uninstall_ing();
+        default: $display("sac_ing: no test %s", only);
+      endcase
+      if (errors != 0 && failed_tests == 0) failed_tests = 1;
+      $display("sac_ing: %0d passed, %0d failed", passed_tests, failed_tests);
+      $finish;
+    end
+
     test_dispatch();
     test_cbc();
     test_inflight();
@@ -1094,6 +1224,8 @@ module tb_sac_ing;
     test_checked_out_flush();
     test_checked_out_evict();
     test_snap_unc();
+    test_flush_fail_evict_ing();
+    test_flush_fail_uninstall_ing();
 
     if (errors != 0 && failed_tests == 0) failed_tests = 1;
     $display("sac_ing: %0d passed, %0d failed", passed_tests, failed_tests);
