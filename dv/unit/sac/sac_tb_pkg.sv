@@ -487,6 +487,8 @@ package sac_tb_pkg;
     int late_kind[int];
     int b_err_cycle[int];
     int flush_aw_cycle[int];
+    int aw_kind;
+    int lease_ok[int];
 
     // Fail the first write of one kind of one SA, optionally holding AWREADY after it
     int kind_error_sa;
@@ -508,12 +510,14 @@ package sac_tb_pkg;
     typedef struct {
       bit [63:0] addr;
       int len;
+      int kind;
       bit err;
     } aw_t;
     typedef struct {
       int sa;
       int idx;
       bit [255:0] data[$];
+      int kind;
       int due;
       bit err;
     } wr_t;
@@ -653,6 +657,7 @@ package sac_tb_pkg;
         sa = sa_of(vif.m_axi_awaddr);
         kind = (aw_kind_q.size() > 0) ? aw_kind_q.pop_front() : -1;
         aw_new[sa]++;
+        aw_kind = kind;
         aw_err = 0;
         if (kind == 2) flush_aw_cycle[sa] = cycle;
         if (sa == kind_error_sa && kind == kind_error_kind) begin
@@ -677,6 +682,7 @@ package sac_tb_pkg;
         a.addr = vif.m_axi_awaddr;
         a.len = vif.m_axi_awlen + 1;
         a.err = aw_err;
+        a.kind = aw_kind;
         if (aw_err && hold_aw_on_err) begin
           aw_hold = 1;
           aw_release_at = 0;
@@ -712,6 +718,7 @@ package sac_tb_pkg;
         w.err = write_error.exists(w.sa) && write_error[w.sa];
         if (w.err) write_error[w.sa] = 0;
         w.err |= awq[0].err;
+        w.kind = awq[0].kind;
         void'(awq.pop_front());
         bq.push_back(w);
       end
@@ -730,6 +737,8 @@ package sac_tb_pkg;
           gate[w.sa] = 1;
           b_err_cycle[w.sa] = cycle;
           if (aw_hold) aw_release_at = cycle + 8;
+        end else if (w.kind == 0) begin
+          lease_ok[w.sa]++;
         end
         if (!w.err) begin
           mut = {w.data[1], w.data[0]};

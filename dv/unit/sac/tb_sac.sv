@@ -1495,7 +1495,8 @@ module tb_sac;
     finish_test("reset", e);
   endtask
 
-  // Kind of every write address raised, and the cycle each flush write is taken
+  // Record the kind of every write address raised, and when each flush write is taken. The
+  // kind is read from the slot inside the memory side, because the address does not carry it.
   localparam int WR_LEASE = 0;
   localparam int WR_FLUSH = 2;
   int flush_take_cycle[int];
@@ -1739,38 +1740,40 @@ module tb_sac;
     int queued = 0;
     int after = 0;
     int sas = 2;
-    int trials = 48;
-    int step = 1;
-    int base = 10;
-    void'($value$plusargs("QWC_SAS=%d", sas));
-    void'($value$plusargs("QWC_TRIALS=%d", trials));
-    void'($value$plusargs("QWC_STEP=%d", step));
-    void'($value$plusargs("QWC_BASE=%d", base));
-    void'($value$plusargs("QWC_BMAX=%d", b_max0));
     $display("sac: a flush write queued behind a failing renewal of its SA");
     ready_pct = 100;
     gap_pct = 0;
     axi.b_max = 8;
     axi.lat_min = 20;
     axi.lat_max = 60;
-    for (int trial = 0; trial < trials; trial++) begin
+    for (int trial = 0; trial < 48; trial++) begin
       int sa = 3800 + sas * trial;
       int ev0;
       int guard = 0;
       int berr;
       int issue;
+      int oks;
       for (int k = 0; k < sas; k++) install_saturated(sa + k, 60);
       for (int i = 0; i < 30; i++) for (int k = 0; k < sas; k++) send(sa + k);
       drain("queued_write_cancel warm");
       repeat (100) @(posedge clk);
       ev0 = sac_events;
 
-      // Fail the next renewal raised ahead of the flush write and hold AWREADY after it
+      // Fail the next renewal raised ahead of the flush write and hold AWREADY after it, so
+      // that a write of the other SA stalls between the two
       for (int i = 0; i < 24; i++) begin
         send(sa, KIND_PROCESS, 0, 1);
         for (int k = 1; k < sas; k++) send(sa + k);
       end
-      repeat (base + step * trial) @(posedge clk);
+      repeat (10 + 8 * (trial / 8)) @(posedge clk);
+
+      // Issue the flush a few cycles after a renewal of the SA completes
+      oks = axi.lease_ok.exists(sa) ? axi.lease_ok[sa] : 0;
+      while ((axi.lease_ok.exists(sa) ? axi.lease_ok[sa] : 0) == oks && guard++ < 5000) begin
+        @(posedge clk);
+      end
+      guard = 0;
+      repeat (trial % 8) @(posedge clk);
       axi.write_error_resp = 2'b10;
       axi.kind_error_kind = WR_LEASE;
       axi.kind_error_stop = WR_FLUSH;

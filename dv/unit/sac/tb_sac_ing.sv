@@ -1054,7 +1054,7 @@ module tb_sac_ing;
     finish_test("snap_unc", e);
   endtask
 
-  // Kind of every write address raised
+  // Record the kind of every write address raised
   always @(posedge clk) begin
     if (axi != null && vif.rst_n && u_dut.u_mem.mem_aw_load) begin
       axi.aw_kind_q.push_back(int'(u_dut.u_mem.mem_wb_kind[u_dut.u_mem.mem_wb_aw]));
