@@ -467,10 +467,15 @@ error on a clean line always finds a free slot.
    * - write request
      - ``ctl_wr_valid``, ``mem_wr_ready``, ``ctl_wr_sa``, ``ctl_wr_line``,
        ``ctl_wr_kind`` (lease, evict, flush), ``ctl_wr_mut[511:0]``,
-       ``ctl_wr_win[1023:0]``, ``ctl_wr_win_en``
+       ``ctl_wr_win[1023:0]``, ``ctl_wr_win_en``, ``ctl_wr_faulted`` (the
+       write's line holds its SA and is marked faulted)
+   * - fault bus
+     - ``ctl_flt_valid[4:0]``, ``ctl_flt_sa[59:0]``, one entry per fault
+       source
    * - write done (pulse)
      - ``mem_wd_valid``, ``mem_wd_line``, ``mem_wd_sa``, ``mem_wd_kind``,
-       ``mem_wd_err``
+       ``mem_wd_err``, ``mem_wd_cancel`` (a discarded write, reported with
+       ``mem_wd_err`` set)
 
 ``sk_sac_ctl`` talks to ``sk_seq`` over its own channels: a sequence
 operation per dispatched packet, the result five stages later, the state
@@ -483,6 +488,62 @@ issued as a write.
 
 ``sk_sac_mem`` writes with AWID 0 only and keeps the write order. It reads
 with ARID equal to the fill slot. ``ctx_base`` comes from ``sk_evt``.
+
+Faults
+~~~~~~
+
+Every fault source drives one entry of the fault bus in ``sk_sac_ctl``, with
+the SA it concerns: a dispatch fault (``dsp_flt``), a failed write of any
+kind (``mem_wd_err`` without ``mem_wd_cancel``), a failed fetch
+(``mem_fd_err`` or a spoiled refetch), a lost snapshot (``seq_snap_fail``)
+and a commit fault (``cm_flt``). ``sk_sac_cmd`` takes the bus to clear the
+installed bit, set the fault and raise the event. ``sk_sac_lines`` takes it
+to mark bad the line that holds the SA, found by set and tag rather than by
+the line the source names, because a write that fails may belong to an
+earlier line of the SA while a new fetch of it is already under way. The tag
+compared is the one the line has from the next cycle on, so an allocation in
+the fault cycle is marked when it is for the faulted SA and left clean when
+it is for another. A failed fetch or first lease marks nothing, because those
+drop the parked packets through ``ln_drop_flt``. ``sk_sac_lookup`` takes the
+bus too, so that a descriptor under decision sees its SA's fault at once, as
+it sees a command's map change.
+
+A bad line dispatches no packet of its SA, so no renewal is asked after the
+fault. It is reaped without a snapshot once idle, an uninstall or invalidate
+frees it without a write-back, and a flush completes with status 0x04. A bad
+line that is still fetching has its first lease cancelled (below), and the
+failed-lease path then drops its parked packets with reason 0x09.
+
+A write that was queued before the fault is stopped in ``sk_sac_mem``. Each
+of the four write-back slots (a ring with tail, address, data and head
+pointers) has a sticky cancel bit. It is set when the slot is taken for a
+write whose line is bad (``ctl_wr_faulted``), whose SA is on the fault bus,
+or whose SA matches a failing B handshake in this or the previous cycle,
+because that response reaches the fault bus only two cycles later. It is
+also set on a waiting slot whose address is not loaded yet when the fault
+bus or a failing B handshake names its SA. No address is loaded in a cycle
+with a fault bus entry or a failing B handshake. The address and data
+pointers pass over a cancelled slot, and the head retires it in slot order
+as a done with ``mem_wd_err`` and ``mem_wd_cancel`` set. ``m_axi_bready`` is
+low while the slot that the next B response would belong to is cancelled,
+so responses keep matching slots. The bit is sticky because an install
+clears the SA's fault at its probe, and a write queued before the fault must
+stay discarded after it.
+
+A cancelled done counts as a failed write everywhere except in the fault
+bus: the command tickets stay in step and a command whose own write was
+cancelled completes with 0x04, ``sk_seq`` keeps ``renew_pending``, and
+``ln_wr_busy`` clears. It is not a new fault, since the SA may have been
+installed again meanwhile.
+
+A write still in the sequence unit's queue when its SA faults is caught at
+the slot by ``ctl_wr_faulted``, which needs the line to hold the SA when the
+write reaches ``sk_sac_mem``. A renewal keeps ``ln_wr_busy`` set, and a
+line is allocated to another SA only once every snapshot has become a
+write. A bad line is reaped only at ``snap_clear`` for the same reason. An
+uninstall frees its line at the snapshot, but it starts only after the
+earlier writes of its SA are answered and the line has no packets, so
+nothing can fault the SA while that write waits.
 
 Commands (``sk_evt`` to ``sk_sac``)
 -----------------------------------

@@ -570,6 +570,22 @@ packets drop with reason 0x09 until it is installed again. A fetched context
 with VALID clear, or with a direction that is not the build's, is not cached,
 and the packets waiting for it drop with reason 0x07.
 
+Once an SA has faulted, whatever the cause (a failed fetch, a failed write of
+any kind, an uncorrectable word on a dirty line, or one found in the state
+read for a write-back), the block issues no write of it until it is
+installed again. After a B response with an error, AWVALID is raised for no
+write of that SA in a later cycle. A write of the SA whose address is already
+out (AWVALID high or taken) when that response arrives is completed. A write
+of the SA that is still queued inside the block is discarded. A flush,
+uninstall or invalidate whose own write-back is discarded completes with
+status 0x04. One that finds the line faulted frees it without a write-back
+(uninstall and invalidate, status 0x00) or writes nothing (flush, status
+0x04). Packets of the SA that have passed lookup but not dispatch drop with
+reason 0x09. The next fetch after the install starts at the LEASE in host
+memory. BREADY can be low for a few cycles while a discarded write leaves
+the write queue, but never while a B response is owed to a write whose
+address has been taken and every earlier write has its response.
+
 The key and hash-key material is never readable through any port.
 
 Context errors
@@ -1116,8 +1132,8 @@ while the queue holds 8 commands is discarded and answered with SLVERR.
    * - 0x03
      - SA table delete: no entry for the key
    * - 0x04
-     - the write-back failed, or a flush found the SA faulted, and the SA
-       is faulted
+     - the write-back failed, or was discarded because the SA had faulted,
+       or a flush found the SA faulted
    * - 0x05
      - SA table insert: the key already has an entry, which is kept
 

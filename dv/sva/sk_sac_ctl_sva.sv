@@ -33,7 +33,15 @@ module sk_sac_ctl_sva (
     input logic        rf_start_refetching,
     input logic        rf_start_dirty,
     input logic        wr_swallow,
-    input logic [ 1:0] wr_kind
+    input logic [ 1:0] wr_kind,
+    input logic [  4:0] flt_mark,
+    input logic [ 59:0] flt_sa,
+    input logic [255:0] line_valid,
+    input logic [255:0] line_bad,
+    input logic [1535:0] line_tag,
+    input logic [  7:0] alloc_line,
+    input logic [  5:0] alloc_tag,
+    input logic [  7:0] rf_start_line
 );
 
   // Counts never underflow
@@ -85,6 +93,27 @@ module sk_sac_ctl_sva (
   a_rf_swallow_lease :
   assert property (@(posedge clk) disable iff (!rst_n) wr_swallow |-> wr_kind == 2'd0);
 
+  // A fault marks the line of its SA, counting an allocation for the SA in the same cycle
+  for (genvar f = 0; f < 5; f++) begin : g_flt
+    for (genvar w = 0; w < 4; w++) begin : g_way
+      wire [7:0] line = {flt_sa[12*f+:6], 2'(w)};
+      wire taken = alloc && alloc_line == line && !(rf_start && rf_start_line == line);
+      wire holds = taken ? alloc_tag == flt_sa[12*f+6+:6] :
+          line_valid[line] && line_tag[6*line+:6] == flt_sa[12*f+6+:6];
+      logic marked_q;
+      logic [7:0] line_q;
+
+      // Register the expectation beside the line table, so both see the same cycle
+      always_ff @(posedge clk) begin
+        marked_q <= flt_mark[f] && holds;
+        line_q   <= line;
+      end
+
+      a_fault_marks_line :
+      assert property (@(posedge clk) disable iff (!rst_n) marked_q |-> line_bad[line_q]);
+    end
+  end
+
   // Command completion is a single-cycle pulse
   a_cmd_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) cmd_done |=> !cmd_done);
@@ -125,5 +154,13 @@ bind sk_sac_ctl sk_sac_ctl_sva u_sk_sac_ctl_sva (
     .rf_start_refetching(ln_rf[rf_start_line]),
     .rf_start_dirty  (ln_dirty[rf_start_line]),
     .wr_swallow      (ctl_wr_swallow),
-    .wr_kind         (seq_wr_kind)
+    .wr_kind         (seq_wr_kind),
+    .flt_mark        (flt_mark),
+    .flt_sa          (ctl_flt_sa),
+    .line_valid      (ln_valid),
+    .line_bad        (ln_bad),
+    .line_tag        (ln_tag_all),
+    .alloc_line      (lk_line),
+    .alloc_tag       (lk_tag),
+    .rf_start_line   (rf_start_line)
 );

@@ -52,7 +52,22 @@ module sk_sac_mem_sva #(
     input logic [1919:0] mem_fd_rk,
     input logic [ 511:0] mem_fd_hk,
     input logic [ 511:0] mem_fd_mut,
-    input logic          mem_wd_valid
+    input logic          mem_wd_valid,
+    input logic          mem_wd_err,
+    input logic          mem_wd_cancel,
+
+    input logic        mem_run_b,
+    input logic [ 3:0] mem_wb_busy,
+    input logic [ 3:0] mem_wb_cancel,
+    input logic [11:0] mem_wb_sa     [4],
+    input logic [ 1:0] mem_wb_aw,
+    input logic [ 1:0] mem_wb_head,
+    input logic [ 1:0] mem_b_slot,
+    input logic        mem_b_valid_s1,
+    input logic        mem_aw_load,
+    input logic        mem_retire,
+    input logic [ 4:0] ctl_flt_valid,
+    input logic [59:0] ctl_flt_sa
 );
 
   localparam int FILL_LEN = DIRECTION ? 11 : 7;
@@ -73,6 +88,19 @@ module sk_sac_mem_sva #(
   wire                ar_take = m_axi_arvalid & m_axi_arready;
   wire                r_take = m_axi_rvalid & m_axi_rready;
   wire                aw_new = m_axi_awvalid & ~aw_hold;
+  wire                b_fail = b_take & (m_axi_bresp != 2'b00);
+  wire         [11:0] aw_sa = mem_wb_sa[mem_wb_aw];
+  wire         [11:0] b_sa = mem_wb_sa[mem_b_slot];
+  wire                head_cancel = mem_wb_cancel[mem_wb_head];
+  logic               aw_sa_faulted;
+
+  // Look for the SA of the loaded address on the fault bus
+  always_comb begin
+    aw_sa_faulted = 1'b0;
+    for (int f = 0; f < 5; f++) begin
+      if (ctl_flt_valid[f] && ctl_flt_sa[12*f+:12] == aw_sa) aw_sa_faulted = 1'b1;
+    end
+  end
 
   // Track bursts in flight
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,11 +224,38 @@ module sk_sac_mem_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) m_axi_bvalid |->
                    writes_open > 0 && m_axi_bid == 4'd0);
 
+  // A cancelled write sends no address
+  a_cancel_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_load |-> !mem_wb_cancel[mem_wb_aw]);
+
+  // No address is loaded for an SA in the cycle of its failing B response or of its fault
+  a_fail_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_load && b_fail |-> aw_sa != b_sa);
+  a_fault_no_aw :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_aw_load |-> !aw_sa_faulted);
+
+  // A B response retires a slot that sent its write, and a cancelled slot retires without one
+  a_retire_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_retire |-> mem_wb_busy[mem_wb_head] && (mem_wb_cancel[mem_wb_head] == !mem_b_valid_s1));
+  a_cancel_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_retire |=> mem_wd_valid && mem_wd_cancel == $past(head_cancel));
+  a_cancel_err :
+  assert property (@(posedge clk) disable iff (!rst_n) mem_wd_valid && mem_wd_cancel |-> mem_wd_err);
+
+  // B responses are held back only while the slot they would belong to is cancelled
+  a_bready_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mem_run_b && !m_axi_bready |-> mem_wb_busy[mem_b_slot] && mem_wb_cancel[mem_b_slot]);
+
   // Requests are refused while every slot is busy
   c_fill_full :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_fill_valid && !mem_fill_ready);
   c_wr_full :
   cover property (@(posedge clk) disable iff (!rst_n) ctl_wr_valid && !mem_wr_ready);
+  c_wr_cancel :
+  cover property (@(posedge clk) disable iff (!rst_n) mem_wd_valid && mem_wd_cancel);
 
 endmodule
 

@@ -14,6 +14,14 @@ localparam [1:0] SAC_WR_LEASE = 2'd0;
 localparam [1:0] SAC_WR_EVICT = 2'd1;
 localparam [1:0] SAC_WR_FLUSH = 2'd2;
 
+// Fault sources, one entry each on the fault bus
+localparam SAC_FLT_SRC = 5;
+localparam SAC_FLT_DSP = 0;
+localparam SAC_FLT_WD = 1;
+localparam SAC_FLT_FD = 2;
+localparam SAC_FLT_SNAP = 3;
+localparam SAC_FLT_CM = 4;
+
 // Sequence unit operations
 localparam [1:0] SEQ_OP_PKT = 2'd0;
 localparam [1:0] SEQ_OP_FILL = 2'd1;

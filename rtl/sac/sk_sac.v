@@ -164,11 +164,15 @@ module sk_sac #(
   wire [ 511:0] ctl_wr_mut;
   wire [1023:0] ctl_wr_win;
   wire          ctl_wr_win_en;
+  wire          ctl_wr_faulted;
+  wire [   4:0] ctl_flt_valid;
+  wire [  59:0] ctl_flt_sa;
   wire          mem_wd_valid;
   wire [   7:0] mem_wd_line;
   wire [  11:0] mem_wd_sa;
   wire [   1:0] mem_wd_kind;
   wire          mem_wd_err;
+  wire          mem_wd_cancel;
 
   // Cache control to sequence unit
   wire          ctl_sq_valid;
@@ -308,11 +312,15 @@ module sk_sac #(
       .ctl_wr_mut         (ctl_wr_mut),
       .ctl_wr_win         (ctl_wr_win),
       .ctl_wr_win_en      (ctl_wr_win_en),
+      .ctl_wr_faulted     (ctl_wr_faulted),
+      .ctl_flt_valid      (ctl_flt_valid),
+      .ctl_flt_sa         (ctl_flt_sa),
       .mem_wd_valid       (mem_wd_valid),
       .mem_wd_line        (mem_wd_line),
       .mem_wd_sa          (mem_wd_sa),
       .mem_wd_kind        (mem_wd_kind),
       .mem_wd_err         (mem_wd_err),
+      .mem_wd_cancel      (mem_wd_cancel),
       .ctl_sq_valid       (ctl_sq_valid),
       .seq_sq_ready       (seq_sq_ready),
       .ctl_sq_op          (ctl_sq_op),
@@ -580,11 +588,15 @@ module sk_sac #(
       .ctl_wr_mut    (ctl_wr_mut),
       .ctl_wr_win    (ctl_wr_win),
       .ctl_wr_win_en (ctl_wr_win_en),
+      .ctl_wr_faulted(ctl_wr_faulted),
+      .ctl_flt_valid (ctl_flt_valid),
+      .ctl_flt_sa    (ctl_flt_sa),
       .mem_wd_valid  (mem_wd_valid),
       .mem_wd_line   (mem_wd_line),
       .mem_wd_sa     (mem_wd_sa),
       .mem_wd_kind   (mem_wd_kind),
       .mem_wd_err    (mem_wd_err),
+      .mem_wd_cancel (mem_wd_cancel),
       .mem_ar_issue  (mon_fill_issue),
       .mem_ar_sa     (mon_fill_sa)
   );

@@ -77,18 +77,13 @@ module sk_sac_cmd #(
     input wire [ 1:0] wr_kind,
     input wire [11:0] wr_sa,
     input wire        mem_wd_valid,
-    input wire [11:0] mem_wd_sa,
     input wire        mem_wd_err,
     input wire        seq_snap_fail,
     input wire [11:0] seq_snap_sa,
 
-    // Other fault sources
-    input wire        dsp_flt_valid,
-    input wire [11:0] dsp_flt_sa,
-    input wire        cm_flt_valid,
-    input wire [11:0] cm_flt_sa,
-    input wire        fd_flt_valid,
-    input wire [11:0] fd_flt_sa,
+    // Fault bus, one SA per source
+    input wire [ 4:0] flt_valid,
+    input wire [59:0] flt_sa,
 
     // SA fault events, and the number lost to a full queue
     output reg        sac_evt_valid,
@@ -119,69 +114,67 @@ module sk_sac_cmd #(
   // Fault event queue
   localparam FQ_DEPTH = 8;
   localparam FQ_PTR_W = 3;
-  localparam FQ_SRC = 5;
+  localparam FQ_SRC = SAC_FLT_SRC;
 
-  integer                      i;
+  integer                 i;
 
-  reg                          run_q;
-  reg     [     SK_SA_NUM-1:0] installed;
-  reg     [     SK_SA_NUM-1:0] faulted;
+  reg                     run_q;
+  reg     [SK_SA_NUM-1:0] installed;
+  reg     [SK_SA_NUM-1:0] faulted;
 
-  reg     [               3:0] cmd_phase;
-  reg     [               3:0] cmd_op;
-  reg     [               7:0] cmd_tag;
-  reg     [               7:0] cmd_status;
-  reg     [               7:0] cmd_ticket;
-  reg                          cmd_keep_load;
-  reg     [     SAC_CNT_W-1:0] cmd_keep;
-  wire    [     SAC_CNT_W-1:0] cmd_keep_now;
-  reg     [               7:0] wr_issue_cnt;
-  reg     [               7:0] wr_done_cnt;
-  reg     [       FENCE_W-1:0] job_gcm_cnt;
-  reg     [       FENCE_W-1:0] job_pool_cnt;
-  reg     [       FENCE_W-1:0] disp_gcm_cnt;
-  reg     [       FENCE_W-1:0] disp_pool_cnt;
-  reg     [       FENCE_W-1:0] fence_gcm;
-  reg     [       FENCE_W-1:0] fence_pool;
-  reg                          fence_armed;
-  reg                          cmd_fenced;
-  wire    [       FENCE_W-1:0] fence_gcm_left;
-  wire    [       FENCE_W-1:0] fence_pool_left;
-  wire                         fence_arm;
-  wire                         fence_drop;
-  wire                         cmd_fence_used;
-  wire                         cmd_ready;
-  wire                         fence_idle;
+  reg     [          3:0] cmd_phase;
+  reg     [          3:0] cmd_op;
+  reg     [          7:0] cmd_tag;
+  reg     [          7:0] cmd_status;
+  reg     [          7:0] cmd_ticket;
+  reg                     cmd_keep_load;
+  reg     [SAC_CNT_W-1:0] cmd_keep;
+  wire    [SAC_CNT_W-1:0] cmd_keep_now;
+  reg     [          7:0] wr_issue_cnt;
+  reg     [          7:0] wr_done_cnt;
+  reg     [  FENCE_W-1:0] job_gcm_cnt;
+  reg     [  FENCE_W-1:0] job_pool_cnt;
+  reg     [  FENCE_W-1:0] disp_gcm_cnt;
+  reg     [  FENCE_W-1:0] disp_pool_cnt;
+  reg     [  FENCE_W-1:0] fence_gcm;
+  reg     [  FENCE_W-1:0] fence_pool;
+  reg                     fence_armed;
+  reg                     cmd_fenced;
+  wire    [  FENCE_W-1:0] fence_gcm_left;
+  wire    [  FENCE_W-1:0] fence_pool_left;
+  wire                    fence_arm;
+  wire                    fence_drop;
+  wire                    cmd_fence_used;
+  wire                    cmd_ready;
+  wire                    fence_idle;
 
-  reg     [       SK_SA_W-1:0] fq_mem            [0:FQ_DEPTH-1];
-  reg     [      FQ_PTR_W-1:0] fq_wp;
-  reg     [      FQ_PTR_W-1:0] fq_rp;
-  reg     [        FQ_PTR_W:0] fq_count;
+  reg     [  SK_SA_W-1:0] fq_mem            [0:FQ_DEPTH-1];
+  reg     [ FQ_PTR_W-1:0] fq_wp;
+  reg     [ FQ_PTR_W-1:0] fq_rp;
+  reg     [   FQ_PTR_W:0] fq_count;
 
-  reg     [       SK_WAYS-1:0] cmd_hitv;
-  reg     [               1:0] cmd_way;
-  reg                          cmd_tag_ok;
-  wire    [     SK_LINE_W-1:0] cmd_probe_line;
-  wire                         alloc_probe_line;
-  wire                         alloc_cmd_line;
-  wire                         alloc_same_tag;
-  wire                         cmd_probe_go;
-  wire                         cmd_probe_hit;
-  wire                         cmd_is_install;
-  wire                         cmd_is_uninstall;
-  wire                         cmd_is_invalidate;
-  wire                         cmd_is_flush;
-  wire                         cmd_keeps_list;
-  wire                         cmd_release;
-  wire                         cmd_own_line;
-  wire                         cmd_pin_park;
-  wire                         cmd_settled;
-  wire                         cmd_fill_take;
-  wire    [        FQ_SRC-1:0] flt_valid;
-  wire    [FQ_SRC*SK_SA_W-1:0] flt_sa;
-  reg     [        FQ_SRC-1:0] flt_new;
-  reg     [        FQ_PTR_W:0] flt_pushes;
-  reg     [               2:0] flt_lost;
+  reg     [  SK_WAYS-1:0] cmd_hitv;
+  reg     [          1:0] cmd_way;
+  reg                     cmd_tag_ok;
+  wire    [SK_LINE_W-1:0] cmd_probe_line;
+  wire                    alloc_probe_line;
+  wire                    alloc_cmd_line;
+  wire                    alloc_same_tag;
+  wire                    cmd_probe_go;
+  wire                    cmd_probe_hit;
+  wire                    cmd_is_install;
+  wire                    cmd_is_uninstall;
+  wire                    cmd_is_invalidate;
+  wire                    cmd_is_flush;
+  wire                    cmd_keeps_list;
+  wire                    cmd_release;
+  wire                    cmd_own_line;
+  wire                    cmd_pin_park;
+  wire                    cmd_settled;
+  wire                    cmd_fill_take;
+  reg     [   FQ_SRC-1:0] flt_new;
+  reg     [   FQ_PTR_W:0] flt_pushes;
+  reg     [          2:0] flt_lost;
 
   // Probe the command's own set
   always @(*) begin
@@ -290,12 +283,6 @@ module sk_sac_cmd #(
       ((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_ready && cmd_is_uninstall &&
        cmd_line_bad) || (cmd_snap_req && dsp_sn_take && cmd_is_uninstall);
   assign cmd_drop_valid = cmd_release && !cmd_line_unparked && !installed[cmd_sa];
-
-  // Fault sources: dispatch, write done, fill done, lost snapshots and commits
-  assign flt_valid = {
-    cm_flt_valid, seq_snap_fail, fd_flt_valid, mem_wd_valid && mem_wd_err, dsp_flt_valid
-  };
-  assign flt_sa = {cm_flt_sa, seq_snap_sa, fd_flt_sa, mem_wd_sa, dsp_flt_sa};
 
   // Raise one event per SA that was not faulted before
   always @(*) begin : p_flt_new

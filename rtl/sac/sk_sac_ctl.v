@@ -87,6 +87,11 @@ module sk_sac_ctl #(
     output wire [ 511:0] ctl_wr_mut,
     output wire [1023:0] ctl_wr_win,
     output wire          ctl_wr_win_en,
+    output wire          ctl_wr_faulted,
+
+    // Fault bus, one SA per source
+    output wire [ 4:0] ctl_flt_valid,
+    output wire [59:0] ctl_flt_sa,
 
     // Write done
     input wire        mem_wd_valid,
@@ -94,6 +99,7 @@ module sk_sac_ctl #(
     input wire [11:0] mem_wd_sa,
     input wire [ 1:0] mem_wd_kind,
     input wire        mem_wd_err,
+    input wire        mem_wd_cancel,
 
     // Sequence unit
     output wire         ctl_sq_valid,
@@ -263,8 +269,12 @@ module sk_sac_ctl #(
   wire                     wd_lease;
   wire                     wd_line_match;
   wire                     wd_first_lease;
-  wire                     wd_bad;
+  wire                     wd_flt_valid;
   wire                     wr_take;
+
+  // Fault bus
+  wire                     fd_flt_valid;
+  wire [  SAC_FLT_SRC-1:0] flt_mark;
 
   // Snapshot
   wire                     sn_valid;
@@ -362,8 +372,6 @@ module sk_sac_ctl #(
       .rp_abandon     (rp_abandon),
       .dsp_rel_valid  (dsp_rel_valid),
       .dsp_rel_line   (dsp_rel_line),
-      .dsp_flt_valid  (dsp_flt_valid),
-      .dsp_flt_line   (dsp_flt_line),
       .dsp_dirty_valid(dsp_dirty_valid),
       .dsp_dirty_line (dsp_dirty_line),
       .seq_rel_valid  (seq_rel_valid),
@@ -378,7 +386,6 @@ module sk_sac_ctl #(
       .fd_spoiled     (fd_spoiled),
       .wd_first_lease (wd_first_lease),
       .wd_lease       (wd_lease),
-      .wd_bad         (wd_bad),
       .mem_wd_line    (mem_wd_line),
       .mem_wd_err     (mem_wd_err),
       .cmd_pin_valid  (cmd_pin_valid),
@@ -387,8 +394,9 @@ module sk_sac_ctl #(
       .cmd_fill_take  (cmd_fill_take),
       .cmd_drop_valid (cmd_drop_valid),
       .cmd_free_valid (cmd_free_valid),
-      .cm_flt_valid   (cm_flt_valid),
-      .cu_line        (cu_line),
+      .snap_clear     (snap_clear),
+      .flt_mark       (flt_mark),
+      .flt_sa         (ctl_flt_sa),
       .rf_start_valid (rf_start_valid),
       .rf_start_line  (rf_start_line),
       .rf_push        (rf_push),
@@ -474,6 +482,8 @@ module sk_sac_ctl #(
       .lk_snap_sa       (lk_snap_sa),
       .lk_sn_take       (dsp_sn_take && !cmd_snap_req),
       .dsp_sn_take      (dsp_sn_take),
+      .flt_valid        (ctl_flt_valid),
+      .flt_sa           (ctl_flt_sa),
       .wr_snap_take     (wr_take && seq_wr_kind != SAC_WR_LEASE),
       .seq_snap_fail    (seq_snap_fail),
       .snap_clear       (snap_clear),
@@ -532,7 +542,19 @@ module sk_sac_ctl #(
   assign wd_line_match = ln_valid[mem_wd_line] &&
       ({ln_tag[mem_wd_line], mem_wd_line[SK_LINE_W-1:2]} == mem_wd_sa);
   assign wd_first_lease = wd_lease && wd_line_match && (ln_state[mem_wd_line] == SAC_LN_LEASING);
-  assign wd_bad = wd_lease && mem_wd_err && wd_line_match && !wd_first_lease;
+
+  // A cancelled write belongs to an SA that has faulted already, and possibly been installed
+  // again since, so it is no fault of its own
+  assign wd_flt_valid = mem_wd_valid && mem_wd_err && !mem_wd_cancel;
+  assign fd_flt_valid = fd_take_bad && (mem_fd_err || fd_spoiled);
+
+  // Collect every fault source on one bus, for the SA maps, the line table and the write gate
+  assign ctl_flt_valid = {cm_flt_valid, seq_snap_fail, fd_flt_valid, wd_flt_valid, dsp_flt_valid};
+  assign ctl_flt_sa = {cm_flt_sa, seq_snap_sa, mem_fd_sa, mem_wd_sa, dsp_flt_sa};
+
+  // Mark the line that holds the faulted SA, except for a failed fill or first lease, which
+  // drop their parked packets through the failed-fill path instead
+  assign flt_mark = ctl_flt_valid & {1'b1, 1'b1, 1'b0, !wd_first_lease, 1'b1};
 
   // Replay queue pushes: a failed fill or a finished refetch, and a finished first lease.
   // A refetch waits for a cycle without a failed first fill.
@@ -550,6 +572,10 @@ module sk_sac_ctl #(
   assign ctl_wr_mut = seq_wr_mut;
   assign ctl_wr_win = seq_wr_win;
   assign ctl_wr_win_en = (DIRECTION != 0) && (seq_wr_kind != SAC_WR_LEASE);
+
+  // Flag a write whose line holds its SA with a fault, for the write gate
+  assign ctl_wr_faulted = ln_valid[seq_wr_line] && ln_bad[seq_wr_line] &&
+      (ln_tag[seq_wr_line] == seq_wr_sa[SK_SA_W-1:SK_SET_W]);
   assign ctl_sq_win = mem_fd_win;
   assign wr_take = ctl_wr_valid && mem_wr_ready;
 
@@ -746,16 +772,11 @@ module sk_sac_ctl #(
       .wr_kind            (seq_wr_kind),
       .wr_sa              (seq_wr_sa),
       .mem_wd_valid       (mem_wd_valid),
-      .mem_wd_sa          (mem_wd_sa),
       .mem_wd_err         (mem_wd_err),
       .seq_snap_fail      (seq_snap_fail),
       .seq_snap_sa        (seq_snap_sa),
-      .dsp_flt_valid      (dsp_flt_valid),
-      .dsp_flt_sa         (dsp_flt_sa),
-      .cm_flt_valid       (cm_flt_valid),
-      .cm_flt_sa          (cm_flt_sa),
-      .fd_flt_valid       (fd_take_bad && (mem_fd_err || fd_spoiled)),
-      .fd_flt_sa          (mem_fd_sa),
+      .flt_valid          (ctl_flt_valid),
+      .flt_sa             (ctl_flt_sa),
       .sac_evt_valid      (sac_evt_valid),
       .sac_evt_data       (sac_evt_data),
       .sac_evt_lost       (sac_evt_lost)

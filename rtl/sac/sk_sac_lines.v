@@ -39,8 +39,6 @@ module sk_sac_lines #(
     input wire       rp_abandon,
     input wire       dsp_rel_valid,
     input wire [7:0] dsp_rel_line,
-    input wire       dsp_flt_valid,
-    input wire [7:0] dsp_flt_line,
     input wire       dsp_dirty_valid,
     input wire [7:0] dsp_dirty_line,
 
@@ -59,7 +57,6 @@ module sk_sac_lines #(
     input wire       fd_spoiled,
     input wire       wd_first_lease,
     input wire       wd_lease,
-    input wire       wd_bad,
     input wire [7:0] mem_wd_line,
     input wire       mem_wd_err,
 
@@ -70,10 +67,13 @@ module sk_sac_lines #(
     input wire       cmd_fill_take,
     input wire       cmd_drop_valid,
     input wire       cmd_free_valid,
+    input wire       snap_clear,
+
+    // Fault bus entries that mark the line of their SA
+    input wire [ 4:0] flt_mark,
+    input wire [59:0] flt_sa,
 
     // Refetch
-    input wire       cm_flt_valid,
-    input wire [7:0] cu_line,
     input wire       rf_start_valid,
     input wire [7:0] rf_start_line,
     input wire       rf_push,
@@ -155,8 +155,7 @@ module sk_sac_lines #(
       wire ev_cmd_line = (cmd_line == gw);
       wire ev_refill = cmd_fill_take && ev_cmd_line;
       wire ev_drop = cmd_drop_valid && ev_cmd_line;
-      wire ev_bad = (dsp_flt_valid && dsp_flt_line == gw) || (wd_bad && mem_wd_line == gw) ||
-          (cm_flt_valid && cu_line == gw);
+      reg ev_bad;
       wire ev_renew = seq_renew_valid && (seq_renew_line == gw);
       wire ev_cmd_free = cmd_free_valid && ev_cmd_line;
       wire ev_rf_start = rf_start_valid && (rf_start_line == gw);
@@ -164,8 +163,28 @@ module sk_sac_lines #(
       wire ev_fr_drop = dsp_fr_take && fr_drop && (fr_line == gw);
       wire ev_dirty = (dsp_dirty_valid && dsp_dirty_line == gw) ||
           (seq_rel_valid && seq_cv_ok && seq_rel_line == gw);
+      // Reap a bad line only once every snapshot has reached the memory side, where the
+      // write gate still finds the line marked
       wire reap = ln_valid[gw] && ln_bad[gw] && ln_idle[gw] && ln_unused[gw] &&
-          ln_unparked[gw] && !ln_wr_busy[gw] && !ev_count && !ev_park;
+          ln_unparked[gw] && !ln_wr_busy[gw] && snap_clear && !ev_count && !ev_park;
+
+      // Mark the line that holds the faulted SA from the next cycle on, which is the SA
+      // of an allocation taking effect now
+      localparam [SK_LINE_W-1:0] LINE = gw;
+      wire alloc_now = ev_alloc && !ev_rf_start;
+      wire next_valid = ln_valid[gw] || alloc_now;
+      wire [TAG_W-1:0] next_tag = alloc_now ? lk_tag : ln_tag[gw];
+
+      always @(*) begin : p_bad
+        integer f;
+        ev_bad = 1'b0;
+        for (f = 0; f < SAC_FLT_SRC; f = f + 1) begin
+          if (flt_mark[f] && next_valid &&
+              (flt_sa[SK_SA_W*f+:SK_SA_W] == {next_tag, LINE[SK_LINE_W-1:2]})) begin
+            ev_bad = 1'b1;
+          end
+        end
+      end
 
       // Net count changes, so that each count takes one adder
       wire [1:0] dcnt_up = {1'b0, ev_count} + {1'b0, ev_pop_count};

@@ -76,6 +76,8 @@ module sk_sac_lookup #(
     output wire [11:0] lk_snap_sa,
     input  wire        lk_sn_take,
     input  wire        dsp_sn_take,
+    input  wire [ 4:0] flt_valid,
+    input  wire [59:0] flt_sa,
     input  wire        wr_snap_take,
     input  wire        seq_snap_fail,
     output wire        snap_clear,
@@ -124,6 +126,8 @@ module sk_sac_lookup #(
   wire                    hit_parks;
   wire                    probe_map_hit;
   wire                    lk_map_hit;
+  reg                     probe_flt_hit;
+  reg                     lk_flt_hit;
   wire    [          1:0] plru_way;
   reg     [          1:0] vic_way;
   wire    [SK_LINE_W-1:0] vic_line;
@@ -201,6 +205,21 @@ module sk_sac_lookup #(
   assign lk_query_sa = (lk_phase == LK_REREAD) ? lk_sa : (wq_take ? wq_pick_sa : frm_dsc_sa);
   assign probe_map_hit = cmd_map_valid && (cmd_sa == lk_query_sa);
   assign lk_map_hit = cmd_map_valid && (cmd_sa == lk_sa);
+
+  // Follow faults of the SA being sampled or decided, which win over a command's map change
+  always @(*) begin : p_flt_hit
+    integer f;
+    probe_flt_hit = 1'b0;
+    lk_flt_hit = 1'b0;
+    for (f = 0; f < SAC_FLT_SRC; f = f + 1) begin
+      if (flt_valid[f] && (flt_sa[SK_SA_W*f+:SK_SA_W] == lk_query_sa)) begin
+        probe_flt_hit = 1'b1;
+      end
+      if (flt_valid[f] && (flt_sa[SK_SA_W*f+:SK_SA_W] == lk_sa)) begin
+        lk_flt_hit = 1'b1;
+      end
+    end
+  end
 
   // Probe one set, for a new descriptor, a waiting one or a retry
   assign lk_probe_set = lk_query_sa[SK_SET_W-1:0];
@@ -467,11 +486,14 @@ module sk_sac_lookup #(
         lk_hitv <= probe_hitv;
         lk_freev <= ln_probe_free;
         lk_validv <= ln_probe_valid;
-        lk_inst <= probe_map_hit ? cmd_map_installed : map_installed;
-        lk_flt <= probe_map_hit ? cmd_map_faulted : map_faulted;
+        lk_inst <= !probe_flt_hit && (probe_map_hit ? cmd_map_installed : map_installed);
+        lk_flt <= probe_flt_hit || (probe_map_hit ? cmd_map_faulted : map_faulted);
         lk_snap_done <= 1'b0;
       end else begin
-        if (lk_map_hit) begin
+        if (lk_flt_hit) begin
+          lk_inst <= 1'b0;
+          lk_flt  <= 1'b1;
+        end else if (lk_map_hit) begin
           lk_inst <= cmd_map_installed;
           lk_flt  <= cmd_map_faulted;
         end

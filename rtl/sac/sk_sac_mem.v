@@ -33,7 +33,7 @@ module sk_sac_mem #(
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire [1:0] m_axi_bresp,
     input  wire       m_axi_bvalid,
-    output reg        m_axi_bready,
+    output wire       m_axi_bready,
 
     // Read address
     output reg  [ 3:0] m_axi_arid,
@@ -90,6 +90,11 @@ module sk_sac_mem #(
     input  wire [1023:0] ctl_wr_win,
     /* verilator lint_on UNUSEDSIGNAL */
     input  wire          ctl_wr_win_en,
+    input  wire          ctl_wr_faulted,
+
+    // Fault bus, one SA per source
+    input wire [ 4:0] ctl_flt_valid,
+    input wire [59:0] ctl_flt_sa,
 
     // Write done
     output reg        mem_wd_valid,
@@ -97,6 +102,7 @@ module sk_sac_mem #(
     output reg [11:0] mem_wd_sa,
     output reg [ 1:0] mem_wd_kind,
     output reg        mem_wd_err,
+    output reg        mem_wd_cancel,
 
     // Read issue, for monitors
     output wire        mem_ar_issue,
@@ -104,6 +110,7 @@ module sk_sac_mem #(
 );
 
   `include "sk_defs.vh"
+  `include "sk_sac_defs.vh"
 
   // Fill slots and receive buffer
   localparam SLOTS = SK_FILL_SLOTS;
@@ -138,6 +145,7 @@ module sk_sac_mem #(
   localparam [1:0] AXI_BURST_INCR = 2'b01;
 
   integer                 slot;
+  integer                 wb;
 
   reg                     mem_run_s1;
   reg                     mem_run_q;
@@ -167,6 +175,7 @@ module sk_sac_mem #(
   reg     [ WB_SLOTS-1:0] mem_wb_busy;
   reg     [ WB_SLOTS-1:0] mem_wb_aw_done;
   reg     [ WB_SLOTS-1:0] mem_wb_w_done;
+  reg     [ WB_SLOTS-1:0] mem_wb_cancel;
   reg     [  SK_SA_W-1:0] mem_wb_sa          [0:WB_SLOTS-1];
   reg     [    SK_SA_W:0] mem_wb_sum         [0:WB_SLOTS-1];
   reg     [SK_LINE_W-1:0] mem_wb_line        [0:WB_SLOTS-1];
@@ -182,6 +191,7 @@ module sk_sac_mem #(
 
   reg                     mem_b_valid_s1;
   reg                     mem_b_err_s1;
+  reg                     mem_run_b;
 
   wire    [    SLOTS-1:0] mem_slot_free;
   wire    [    SLOTS-1:0] mem_ar_eligible;
@@ -220,7 +230,19 @@ module sk_sac_mem #(
 
   wire                    mem_wr_take;
   wire    [ WB_SLOTS-1:0] mem_b_clear;
+  wire                    mem_retire;
+  wire                    mem_retire_cancel;
+  wire    [     WB_W-1:0] mem_b_slot;
+  wire                    mem_b_fail;
+  wire    [  SK_SA_W-1:0] mem_b_fail_sa;
+  wire                    mem_b_fail_s1;
+  wire                    mem_flt_any;
+  wire                    mem_take_flt;
+  wire                    mem_take_cancel;
+  reg     [ WB_SLOTS-1:0] mem_slot_cancel;
   wire                    mem_aw_load;
+  wire                    mem_aw_skip;
+  wire                    mem_w_skip;
   wire    [    SK_SA_W:0] mem_aw_sum;
   wire                    mem_w_load;
   wire    [          2:0] mem_w_last_beat;
@@ -241,6 +263,20 @@ module sk_sac_mem #(
     end
   endfunction
 
+  // Match an SA against every entry of the fault bus
+  function mem_flt_hit;
+    input [SK_SA_W-1:0] sa;
+    integer i;
+    begin
+      mem_flt_hit = 1'b0;
+      for (i = 0; i < SAC_FLT_SRC; i = i + 1) begin
+        if (ctl_flt_valid[i] && (ctl_flt_sa[SK_SA_W*i+:SK_SA_W] == sa)) begin
+          mem_flt_hit = 1'b1;
+        end
+      end
+    end
+  endfunction
+
   assign m_axi_awid = SK_AXI_WR_ID;
   assign m_axi_awsize = AXI_SIZE_32;
   assign m_axi_awburst = AXI_BURST_INCR;
@@ -255,12 +291,12 @@ module sk_sac_mem #(
       mem_run_s1   <= 1'b0;
       mem_run_q    <= 1'b0;
       m_axi_rready <= 1'b0;
-      m_axi_bready <= 1'b0;
+      mem_run_b    <= 1'b0;
     end else begin
       mem_run_s1   <= 1'b1;
       mem_run_q    <= mem_run_s1;
       m_axi_rready <= mem_run_s1;
-      m_axi_bready <= mem_run_s1;
+      mem_run_b    <= mem_run_s1;
     end
   end
 
@@ -482,30 +518,61 @@ module sk_sac_mem #(
   // Allocate write-back slots in issue order
   assign mem_wr_ready = mem_run_q & ~mem_wb_busy[mem_wb_tail];
   assign mem_wr_take = ctl_wr_valid & mem_wr_ready;
-  assign mem_b_clear = mem_b_valid_s1 ? ({{(WB_SLOTS - 1) {1'b0}}, 1'b1} << mem_wb_head) : {WB_SLOTS{1'b0}};
+
+  // Retire the head slot on its B response, or without one once a cancelled slot is passed by
+  assign mem_retire_cancel = mem_wb_busy[mem_wb_head] & mem_wb_cancel[mem_wb_head] &
+      mem_wb_w_done[mem_wb_head] & ~mem_b_valid_s1;
+  assign mem_retire = mem_b_valid_s1 | mem_retire_cancel;
+  assign mem_b_clear = mem_retire ? ({{(WB_SLOTS - 1) {1'b0}}, 1'b1} << mem_wb_head) : {WB_SLOTS{1'b0}};
+
+  // Find the slot of a B response in this cycle, past the one being retired
+  assign mem_b_slot = mem_wb_head + {{(WB_W - 1) {1'b0}}, mem_b_valid_s1};
+  assign mem_b_fail = m_axi_bvalid & m_axi_bready & (m_axi_bresp != SK_AXI_RESP_OKAY);
+  assign mem_b_fail_sa = mem_wb_sa[mem_b_slot];
+  assign mem_b_fail_s1 = mem_b_valid_s1 & mem_b_err_s1;
+  assign mem_flt_any = |ctl_flt_valid;
+
+  // Cancel a write taken for an SA that has faulted. The B response of the cycle before is
+  // checked here because it reaches the fault bus only one cycle later.
+  assign mem_take_flt = mem_flt_hit(ctl_wr_sa);
+  assign mem_take_cancel = ctl_wr_faulted | mem_take_flt |
+      (mem_b_fail & (ctl_wr_sa == mem_b_fail_sa)) |
+      (mem_b_fail_s1 & (ctl_wr_sa == mem_wb_sa[mem_wb_head]));
+
+  // Cancel a waiting write when its SA faults, up to the cycle its address is loaded
+  always @(*) begin
+    for (wb = 0; wb < WB_SLOTS; wb = wb + 1) begin
+      mem_slot_cancel[wb] = mem_wb_busy[wb] & ~mem_wb_aw_done[wb] &
+          (mem_flt_hit(mem_wb_sa[wb]) | (mem_b_fail & (mem_wb_sa[wb] == mem_b_fail_sa)));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_wb_busy    <= {WB_SLOTS{1'b0}};
       mem_wb_aw_done <= {WB_SLOTS{1'b0}};
       mem_wb_w_done  <= {WB_SLOTS{1'b0}};
+      mem_wb_cancel  <= {WB_SLOTS{1'b0}};
       mem_wb_tail    <= {WB_W{1'b0}};
       mem_wb_head    <= {WB_W{1'b0}};
     end else begin
+      mem_wb_cancel <= mem_wb_cancel | mem_slot_cancel;
       if (mem_wr_take) begin
-        mem_wb_busy[mem_wb_tail] <= 1'b1;
-        mem_wb_tail              <= mem_wb_tail + 1'b1;
+        mem_wb_busy[mem_wb_tail]   <= 1'b1;
+        mem_wb_cancel[mem_wb_tail] <= mem_take_cancel;
+        mem_wb_tail                <= mem_wb_tail + 1'b1;
       end
-      if (mem_aw_load) begin
+      if (mem_aw_load || mem_aw_skip) begin
         mem_wb_aw_done[mem_wb_aw] <= 1'b1;
       end
-      if (mem_w_load && (mem_w_beat == mem_w_last_beat)) begin
+      if ((mem_w_load && (mem_w_beat == mem_w_last_beat)) || mem_w_skip) begin
         mem_wb_w_done[mem_wb_w] <= 1'b1;
       end
-      if (mem_b_valid_s1) begin
+      if (mem_retire) begin
         mem_wb_busy[mem_wb_head]    <= 1'b0;
         mem_wb_aw_done[mem_wb_head] <= 1'b0;
         mem_wb_w_done[mem_wb_head]  <= 1'b0;
+        mem_wb_cancel[mem_wb_head]  <= 1'b0;
         mem_wb_head                 <= mem_wb_head + 1'b1;
       end
     end
@@ -543,8 +610,12 @@ module sk_sac_mem #(
       .rd_data(mem_wb_rd_data)
   );
 
-  // Issue one write address per slot in order
-  assign mem_aw_load = mem_run_q & mem_wb_busy[mem_wb_aw] & ~mem_wb_aw_done[mem_wb_aw] & (~m_axi_awvalid | m_axi_awready);
+  // Issue one write address per slot in order, and pass over a cancelled slot. No address
+  // is loaded in a cycle with a fault or a failing B response, so a write of that SA
+  // never raises AWVALID after it.
+  assign mem_aw_load = mem_run_q & mem_wb_busy[mem_wb_aw] & ~mem_wb_aw_done[mem_wb_aw] &
+      ~mem_wb_cancel[mem_wb_aw] & ~mem_flt_any & ~mem_b_fail & (~m_axi_awvalid | m_axi_awready);
+  assign mem_aw_skip = mem_wb_busy[mem_wb_aw] & ~mem_wb_aw_done[mem_wb_aw] & mem_wb_cancel[mem_wb_aw];
   assign mem_aw_sum = mem_wb_sum[mem_wb_aw];
 
   always @(posedge clk or negedge rst_n) begin
@@ -560,14 +631,21 @@ module sk_sac_mem #(
       };
       m_axi_awlen <= {5'd0, (mem_wb_long[mem_wb_aw] ? WB_LAST_LONG : WB_LAST_SHORT)};
       mem_wb_aw <= mem_wb_aw + 1'b1;
-    end else if (m_axi_awready) begin
-      m_axi_awvalid <= 1'b0;
+    end else begin
+      if (m_axi_awready) begin
+        m_axi_awvalid <= 1'b0;
+      end
+      if (mem_aw_skip) begin
+        mem_wb_aw <= mem_wb_aw + 1'b1;
+      end
     end
   end
 
   // Send write data once the slot's address is out
   assign mem_w_last_beat = mem_wb_long[mem_wb_w] ? WB_LAST_LONG : WB_LAST_SHORT;
   assign mem_w_load = mem_w_rd_ok_s1 & (mem_w_rd_slot_s1 == mem_wb_w) & (~m_axi_wvalid | m_axi_wready);
+  assign mem_w_skip = mem_wb_busy[mem_wb_w] & mem_wb_aw_done[mem_wb_w] & ~mem_wb_w_done[mem_wb_w] &
+      mem_wb_cancel[mem_wb_w];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -578,7 +656,8 @@ module sk_sac_mem #(
       m_axi_wvalid     <= 1'b0;
       m_axi_wlast      <= 1'b0;
     end else begin
-      mem_w_rd_ok_s1   <= mem_wb_busy[mem_wb_w] & mem_wb_aw_done[mem_wb_w] & ~mem_wb_w_done[mem_wb_w] & ~(mem_w_load & (mem_w_beat == mem_w_last_beat));
+      mem_w_rd_ok_s1   <= mem_wb_busy[mem_wb_w] & mem_wb_aw_done[mem_wb_w] & ~mem_wb_w_done[mem_wb_w] &
+          ~mem_wb_cancel[mem_wb_w] & ~(mem_w_load & (mem_w_beat == mem_w_last_beat));
       mem_w_rd_slot_s1 <= mem_wb_w;
 
       if (mem_w_load) begin
@@ -590,9 +669,14 @@ module sk_sac_mem #(
         end else begin
           mem_w_beat <= mem_w_beat + 1'b1;
         end
-      end else if (m_axi_wready) begin
-        m_axi_wvalid <= 1'b0;
-        m_axi_wlast  <= 1'b0;
+      end else begin
+        if (m_axi_wready) begin
+          m_axi_wvalid <= 1'b0;
+          m_axi_wlast  <= 1'b0;
+        end
+        if (mem_w_skip) begin
+          mem_wb_w <= mem_wb_w + 1'b1;
+        end
       end
     end
   end
@@ -603,7 +687,10 @@ module sk_sac_mem #(
     end
   end
 
-  // Report write responses in issue order
+  // Hold B responses back while the slot they would belong to is cancelled
+  assign m_axi_bready = mem_run_b & ~(mem_wb_busy[mem_b_slot] & mem_wb_cancel[mem_b_slot]);
+
+  // Report write responses in issue order, a cancelled write as a failed one
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mem_b_valid_s1 <= 1'b0;
@@ -612,16 +699,17 @@ module sk_sac_mem #(
     end else begin
       mem_b_valid_s1 <= m_axi_bvalid & m_axi_bready;
       mem_b_err_s1   <= m_axi_bresp != SK_AXI_RESP_OKAY;
-      mem_wd_valid   <= mem_b_valid_s1;
+      mem_wd_valid   <= mem_retire;
     end
   end
 
   always @(posedge clk) begin
-    if (mem_b_valid_s1) begin
-      mem_wd_line <= mem_wb_line[mem_wb_head];
-      mem_wd_sa   <= mem_wb_sa[mem_wb_head];
-      mem_wd_kind <= mem_wb_kind[mem_wb_head];
-      mem_wd_err  <= mem_b_err_s1;
+    if (mem_retire) begin
+      mem_wd_line   <= mem_wb_line[mem_wb_head];
+      mem_wd_sa     <= mem_wb_sa[mem_wb_head];
+      mem_wd_kind   <= mem_wb_kind[mem_wb_head];
+      mem_wd_err    <= mem_b_err_s1 | ~mem_b_valid_s1;
+      mem_wd_cancel <= ~mem_b_valid_s1;
     end
   end
 

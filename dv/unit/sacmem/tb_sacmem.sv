@@ -37,6 +37,7 @@ module tb_sacmem #(
     bit [1023:0] win;
     bit win_en;
     bit err;
+    bit cancel;
   } write_t;
 
   typedef struct {
@@ -134,12 +135,16 @@ module tb_sacmem #(
   logic [ 511:0] ctl_wr_mut = '0;
   logic [1023:0] ctl_wr_win = '0;
   logic          ctl_wr_win_en = 1'b0;
+  logic          ctl_wr_faulted = 1'b0;
+  logic [   4:0] ctl_flt_valid = '0;
+  logic [  59:0] ctl_flt_sa = '0;
 
   logic          mem_wd_valid;
   logic [   7:0] mem_wd_line;
   logic [  11:0] mem_wd_sa;
   logic [   1:0] mem_wd_kind;
   logic          mem_wd_err;
+  logic          mem_wd_cancel;
 
   sk_sac_mem #(
       .DIRECTION(DIRECTION)
@@ -202,11 +207,15 @@ module tb_sacmem #(
       .ctl_wr_mut    (ctl_wr_mut),
       .ctl_wr_win    (ctl_wr_win),
       .ctl_wr_win_en (ctl_wr_win_en),
+      .ctl_wr_faulted(ctl_wr_faulted),
+      .ctl_flt_valid (ctl_flt_valid),
+      .ctl_flt_sa    (ctl_flt_sa),
       .mem_wd_valid  (mem_wd_valid),
       .mem_wd_line   (mem_wd_line),
       .mem_wd_sa     (mem_wd_sa),
       .mem_wd_kind   (mem_wd_kind),
       .mem_wd_err    (mem_wd_err),
+      .mem_wd_cancel (mem_wd_cancel),
       .mem_ar_issue  (),
       .mem_ar_sa     ()
   );
@@ -257,6 +266,8 @@ module tb_sacmem #(
   int stat_fill_errors = 0;
   int stat_writes = 0;
   int stat_write_errors = 0;
+  int stat_write_cancels = 0;
+  int stat_fault_pulses = 0;
   int stat_waited = 0;
   int stat_interleaved = 0;
   int stat_fill_full = 0;
@@ -268,6 +279,10 @@ module tb_sacmem #(
   longint rlast_cycle = 0;
   longint fd_rise_cycle = 0;
   bit fd_valid_seen = 1'b0;
+
+  // Failing B response of the last cycle, which cancels a write of its SA taken now
+  bit fail_last = 1'b0;
+  int fail_last_sa = 0;
 
   function automatic void check(bit condition, string what);
     if (condition) begin
@@ -419,7 +434,21 @@ module tb_sacmem #(
     reads_open = 0;
     writes_open = 0;
     last_b_ready = 0;
+    fail_last = 1'b0;
   endtask
+
+  // Cancel every write of an SA whose address is not out yet
+  function automatic void cancel_sa(int sa);
+    int first = aw_index + ((m_axi_awvalid && !m_axi_awready) ? 1 : 0);
+    for (int j = first; j < writes.size(); j++) begin
+      if (writes[j].sa == sa) writes[j].cancel = 1'b1;
+    end
+  endfunction
+
+  // Move the address index past cancelled writes
+  function automatic void skip_cancelled();
+    while (aw_index < writes.size() && writes[aw_index].cancel) aw_index++;
+  endfunction
 
   // Pick a fill SA with no fill open
   function automatic int free_fill_sa();
@@ -439,6 +468,7 @@ module tb_sacmem #(
     if (!rst_n) begin
       ctl_fill_valid <= 1'b0;
       ctl_wr_valid   <= 1'b0;
+      ctl_flt_valid  <= '0;
     end
     if (direct_fill && !ctl_fill_valid) begin
       ctl_fill_valid <= 1'b1;
@@ -468,6 +498,7 @@ module tb_sacmem #(
         entry.win = ctl_wr_win;
         entry.win_en = (DIRECTION != 0) && ctl_wr_win_en;
         entry.err = 1'b0;
+        entry.cancel = ctl_wr_faulted || (fail_last && entry.sa == fail_last_sa);
         writes.push_back(entry);
         wr_issued[entry.sa] = (wr_issued.exists(entry.sa) ? wr_issued[entry.sa] : 0) + 1;
         writes_in_dut++;
@@ -542,8 +573,16 @@ module tb_sacmem #(
               entry.line,
               entry.kind
               ));
-          check(mem_wd_err == entry.err, $sformatf("write done %0d err %0b", wd_index, mem_wd_err));
+          check(mem_wd_err == (entry.err || entry.cancel), $sformatf(
+                "write done %0d err %0b", wd_index, mem_wd_err));
+          check(mem_wd_cancel == entry.cancel, $sformatf(
+                "write done %0d cancel %0b", wd_index, mem_wd_cancel));
           if (entry.err) stat_write_errors++;
+          if (entry.cancel) begin
+            // A cancelled write has no B response, and a later fill waits only for its slot
+            wr_done[entry.sa] = (wr_done.exists(entry.sa) ? wr_done[entry.sa] : 0) + 1;
+            stat_write_cancels++;
+          end
           wd_index++;
           writes_in_dut--;
         end
@@ -558,6 +597,16 @@ module tb_sacmem #(
         ctl_wr_mut <= random512();
         ctl_wr_win <= {random512(), random512()};
         ctl_wr_win_en <= 1'($urandom);
+        ctl_wr_faulted <= pick(2);
+      end
+
+      // Fault pulse on one source of the bus
+      ctl_flt_valid <= '0;
+      if (gen_write && pick(1)) begin
+        automatic int source = $urandom % 5;
+        ctl_flt_valid[source] <= 1'b1;
+        ctl_flt_sa[12*source+:12] <= ($urandom % 2 == 0) ? 12'(4095 - ($urandom % 4)) :
+            12'($urandom % sa_span);
       end
 
       // New fill request
@@ -689,6 +738,21 @@ module tb_sacmem #(
           w_index++;
         end
       end
+
+      // Cancel the waiting writes of an SA named by a fault or a failing B response
+      fail_last = 1'b0;
+      for (int source = 0; source < 5; source++) begin
+        if (ctl_flt_valid[source]) begin
+          cancel_sa(int'(ctl_flt_sa[12*source+:12]));
+          stat_fault_pulses++;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && m_axi_bresp != 2'b00) begin
+        fail_last = 1'b1;
+        fail_last_sa = writes[bresps[0].index].sa;
+        cancel_sa(fail_last_sa);
+      end
+      skip_cancelled();
 
       // Write response, delayed and in order
       if (m_axi_bvalid && m_axi_bready) begin
@@ -890,7 +954,9 @@ module tb_sacmem #(
     $display(
         "sacmem: interleaved beats %0d, refused fills %0d, refused writes %0d, peak reads %0d, peak writes %0d",
         stat_interleaved, stat_fill_full, stat_write_full, stat_max_reads, stat_max_writes);
-    $display("sacmem: CBC fills %0d", stat_cbc_fills);
+    $display("sacmem: CBC fills %0d, fault pulses %0d, cancelled writes %0d", stat_cbc_fills,
+             stat_fault_pulses, stat_write_cancels);
+    check(stat_write_cancels > 10, "writes cancelled after a fault");
     check(stat_cbc_fills > 50, "CBC fills checked");
     check(stat_waited > 10, "fills that waited on a write");
     check(stat_fill_errors > 5 && stat_write_errors > 5, "errors injected and reported");
