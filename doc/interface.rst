@@ -582,9 +582,8 @@ status 0x04. One that finds the line faulted frees it without a write-back
 (uninstall and invalidate, status 0x00) or writes nothing (flush, status
 0x04). Packets of the SA that have passed lookup but not dispatch drop with
 reason 0x09. The next fetch after the install starts at the LEASE in host
-memory. BREADY can be low for a few cycles while a discarded write leaves
-the write queue, but never while a B response is owed to a write whose
-address has been taken and every earlier write has its response.
+memory. Out of reset, BREADY is low only for one to three cycles each time
+a discarded write leaves the write queue.
 
 The key and hash-key material is never readable through any port.
 
