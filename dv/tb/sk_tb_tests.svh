@@ -8,6 +8,7 @@ typedef class sk_corner_tests;
 typedef class sk_fence_tests;
 typedef class sk_renew_tests;
 typedef class sk_irq_tests;
+typedef class sk_wbfault_tests;
 
 class sk_tests;
   sk_env env;
@@ -74,6 +75,10 @@ class sk_tests;
       "irq_latency": begin
         sk_irq_tests irq_tests = new(env);
         irq_tests.run_test(name, found);
+      end
+      "wb_fault": begin
+        sk_wbfault_tests wbfault_tests = new(env);
+        wbfault_tests.run_test(name, found);
       end
       default: found = 0;
     endcase
