@@ -22,5 +22,6 @@ package sk_tb_pkg;
   `include "sk_tb_fence.svh"
   `include "sk_tb_renew.svh"
   `include "sk_tb_irq.svh"
+  `include "sk_tb_faultsrc.svh"
 
 endpackage

@@ -8,6 +8,7 @@ typedef class sk_corner_tests;
 typedef class sk_fence_tests;
 typedef class sk_renew_tests;
 typedef class sk_irq_tests;
+typedef class sk_faultsrc_tests;
 
 class sk_tests;
   sk_env env;
@@ -74,6 +75,10 @@ class sk_tests;
       "irq_latency": begin
         sk_irq_tests irq_tests = new(env);
         irq_tests.run_test(name, found);
+      end
+      "faultsrc": begin
+        sk_faultsrc_tests faultsrc_tests = new(env);
+        faultsrc_tests.run_test(name, found);
       end
       default: found = 0;
     endcase

@@ -36,7 +36,8 @@ TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 
 	cbc:50 cbc_mixed:51 cbc_perf:52 cbc_inval:53 \
 	axil_hold:60 install_park:61 store_full:62 ecc_pair:63 cbc_overload:64 install_held:65 \
 	fault_pileup:66 cmd_fence:67 ecc_six:68 set_wait:69 cbc_coll_full:70 fault_lost:71 \
-	renew_err:80 renew_err:81 irq_latency:82
+	renew_err:80 renew_err:81 irq_latency:82 \
+	faultsrc:90 faultsrc:91 faultsrc:92 faultsrc:93 faultsrc:94 faultsrc:95
 
 # Runs of TB_RUNS that fail on the present RTL, reported without failing test-top
 TB_KNOWN_FAIL ?=
@@ -52,6 +53,7 @@ TB_DAT = $(TB_LOGS)/$(TEST)_$(SEED).dat
 TB_ARGS_first_access := +verilator+rand+reset+2
 TB_ARGS_cbc_coll_full := +TIMEOUT=300000
 TB_ARGS_fault_lost := +TIMEOUT=100000
+TB_ARGS_faultsrc := +TIMEOUT=400000
 TB_ARGS_modes = +DUMP=$(TB_DUMP)
 TB_ARGS_dr04 = +DUMP=$(TB_DUMP)
 TB_ARGS_cbc = +DUMP=$(TB_DUMP)
