@@ -456,6 +456,14 @@ class sk_faultsrc_tests extends sk_recovery_tests;
         send_packets(sa, STREAM, 1);
       end
       SRC_FLUSH, SRC_UNINSTALL, SRC_INVALIDATE: begin
+        // Write the flush a few packets into the stream in the second pass and refuse the
+        // first write after it, which may be the flush or a renewal that went ahead of it
+        if (source == SRC_FLUSH && kind == KIND_RENEW && pass != 0) begin
+          int accepted;
+          accepted = env.driver.accepted;
+          send_packets(sa, STREAM, 1);
+          while (env.driver.accepted < accepted + 12 && env.driver.busy()) env.wait_cycles(1);
+        end
         arm_next_write();
         arm_resp = resp;
         events = 2;
@@ -468,7 +476,7 @@ class sk_faultsrc_tests extends sk_recovery_tests;
         if (kind == KIND_RENEW) begin
           if (source == SRC_UNINSTALL) begin
             send_packets(sa, PARKED, 1);
-          end else begin
+          end else if (source == SRC_INVALIDATE || pass == 0) begin
             wait_stream_go(source_name(source));
             send_packets(sa, source == SRC_FLUSH ? STREAM : PARKED, 1);
           end
