@@ -23,5 +23,6 @@ package sk_tb_pkg;
   `include "sk_tb_renew.svh"
   `include "sk_tb_irq.svh"
   `include "sk_tb_wbfault.svh"
+  `include "sk_tb_faultsrc.svh"
 
 endpackage

@@ -9,6 +9,7 @@ typedef class sk_fence_tests;
 typedef class sk_renew_tests;
 typedef class sk_irq_tests;
 typedef class sk_wbfault_tests;
+typedef class sk_faultsrc_tests;
 
 class sk_tests;
   sk_env env;
@@ -79,6 +80,10 @@ class sk_tests;
       "wb_fault": begin
         sk_wbfault_tests wbfault_tests = new(env);
         wbfault_tests.run_test(name, found);
+      end
+      "faultsrc": begin
+        sk_faultsrc_tests faultsrc_tests = new(env);
+        faultsrc_tests.run_test(name, found);
       end
       default: found = 0;
     endcase
