@@ -63,10 +63,21 @@ class sk_ing_env;
     end
     was_in_reset = !ctl.rst_n;
     mem.sample(cycle);
+    watch_install();
     axil.sample(cycle);
     driver.sample(cycle);
     pkt_sink.sample(cycle);
     rec_sink.sample(cycle);
+  endfunction
+
+  // Tell the memory model when a CMD_WORD write of an install is answered OKAY
+  function void watch_install();
+    bit [31:0] word;
+    if (!ctl.rst_n || !axil_vif.bvalid || !axil_vif.bready || axil.wr_q.size() == 0) return;
+    word = axil.wr_q[0].data;
+    if ({axil.wr_q[0].addr[15:2], 2'b00} == SK_REG_CMD_WORD && axil_vif.bresp == 2'b00 &&
+        word[31:28] == SK_CMD_INSTALL)
+      mem.note_install(int'(word[11:0]));
   endfunction
 
   // Every ready and valid the block drives stays low until the internal reset lets go
@@ -372,6 +383,8 @@ class sk_ing_env;
                  mem.write_backs,
                  mem.long_state_writes
                  ));
+    sk_log::info($sformatf("%s: %0d read and %0d write errors answered, %0d writes raised after a fault",
+                           name, mem.read_errors, mem.write_errors, mem.writes_after_fault));
     foreach (sb.reasons[r])
       sk_log::info($sformatf("%s: reason 0x%02h seen %0d times", name, r, sb.reasons[r]));
     $display("%s: %0d passed, %0d failed", name, sb.passed, sk_log::errors);

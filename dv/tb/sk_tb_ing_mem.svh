@@ -9,8 +9,46 @@ class sk_ing_host_mem extends sk_host_mem;
   int flush_open[int];
   int flush_writes_of[int];
 
+  // SAs faulted by an error response, until an install of theirs is written
+  longint unsigned fault_at[int];
+  bit fault_by_read[int];
+  int writes_after_fault;
+  longint unsigned stray_cycle[$];
+  int stray_sa[$];
+
   function new(virtual sk_axi_if vif, virtual sk_ctl_if ctl);
     super.new(vif, ctl);
+  endfunction
+
+  // Note the first error response of an SA, fetch or write
+  function void note_fault(int sa, bit by_read, longint unsigned now);
+    if (sa < 0 || sa >= 4096 || fault_at.exists(sa)) return;
+    fault_at[sa] = now;
+    fault_by_read[sa] = by_read;
+    if (trace)
+      sk_log::info($sformatf("mem: SA %0d faulted by %s error at cycle %0d", sa,
+                             by_read ? "an R" : "a B", now));
+  endfunction
+
+  // Written install command of the SA lets its writes start again
+  function void note_install(int sa);
+    fault_at.delete(sa);
+    fault_by_read.delete(sa);
+  endfunction
+
+  // A write address first raised after the error response of its SA
+  function void check_new_write(longint unsigned now);
+    int sa;
+    if (!vif.awvalid || aw_wait || vif.awaddr < ctx_base) return;
+    sa = ctx_index(vif.awaddr);
+    if (!fault_at.exists(sa) || now <= fault_at[sa]) return;
+    writes_after_fault++;
+    stray_cycle.push_back(now);
+    stray_sa.push_back(sa);
+    sk_log::error($sformatf(
+                  "mem: write of SA %0d to 0x%0h raised at cycle %0d, %0d cycles after its %s error at cycle %0d and before an install",
+                  sa, vif.awaddr, now, now - fault_at[sa], fault_by_read[sa] ? "R" : "B",
+                  fault_at[sa]));
   endfunction
 
   // Check a fetch: 12 beats from the context base
@@ -156,6 +194,7 @@ class sk_ing_host_mem extends sk_host_mem;
 
     // Read data
     if (vif.rvalid && vif.rready && r_show != null) begin
+      if (vif.rresp[1]) note_fault(ctx_index(r_show.addr), 1, now);
       r_show.beat++;
       if (r_show.beat > r_show.len) begin
         remove_read(r_show);
@@ -170,10 +209,14 @@ class sk_ing_host_mem extends sk_host_mem;
     if (vif.bvalid && vif.bready && b_show != null) begin
       sa = ctx_index(b_show.addr);
       if (trace) sk_log::info($sformatf("mem: B SA %0d resp %0d", sa, b_show.resp));
+      if (vif.bresp[1]) note_fault(sa, 0, now);
       if (wr_open.exists(sa)) wr_open[sa]--;
       remove_response(b_show);
       b_show = null;
     end
+
+    // No new write of a faulted SA until it is installed again
+    check_new_write(now);
 
     // Stable payload while waiting
     if (ar_wait && (!vif.arvalid || ar_prev != {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst}))

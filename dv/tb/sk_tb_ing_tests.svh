@@ -7,6 +7,7 @@ typedef class sk_ing_cbc_tests;
 typedef class sk_ing_cover_tests;
 typedef class sk_ing_corner_tests;
 typedef class sk_ing_fence_tests;
+typedef class sk_ing_wbfault_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -61,6 +62,10 @@ class sk_ing_tests;
       "cmd_fence", "ecc_six", "set_wait", "flush_traffic", "flush_race", "flush_fault": begin
         sk_ing_fence_tests fence_tests = new(env);
         fence_tests.run_test(name);
+      end
+      "wbfault": begin
+        sk_ing_wbfault_tests wbfault_tests = new(env);
+        wbfault_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase
