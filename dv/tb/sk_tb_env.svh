@@ -33,11 +33,13 @@ class sk_env;
     mem = new(axi, ctl);
     mem.ctx_base = 64'h0000_0004_2000_0000;
     mem.trace = $test$plusargs("MEMTRACE");
+    mem.watch = new();
     axil = new(axil_vif, ctl);
     driver = new(pkt_in, ctl);
     pkt_sink = new(pkt_out, ctl);
     rec_sink = new(rec, ctl);
     sb = new();
+    sb.watch = mem.watch;
     gen = new();
     driver.sb = sb;
     pkt_sink.sb = sb;
@@ -62,6 +64,7 @@ class sk_env;
     end
     was_in_reset = !ctl.rst_n;
     mem.sample(cycle);
+    if (ctl.rst_n) mem.watch.axil_sample(axil_vif, cycle);
     axil.sample(cycle);
     driver.sample(cycle);
     pkt_sink.sample(cycle);
@@ -341,6 +344,7 @@ class sk_env;
                  ));
     foreach (sb.reasons[r])
       sk_log::info($sformatf("%s: reason 0x%02h seen %0d times", name, r, sb.reasons[r]));
+    mem.watch.report();
     $display("%s: %0d passed, %0d failed", name, sb.passed, sk_log::errors);
   endtask
 endclass

@@ -18,6 +18,8 @@ class sk_wr_burst;
   bit [31:0] strb[$];
   bit [1:0] resp;
   longint unsigned due;
+  longint unsigned aw_cycle;
+  bit held;
 endclass
 
 class sk_mem_fault;
@@ -26,6 +28,180 @@ class sk_mem_fault;
   longint unsigned hi;
   bit [1:0] resp;
   int count;
+endclass
+
+// Writes of an SA after an error response, and the restart after its next install
+class sk_fault_watch;
+  // Cycle of the first failing response since the last install, per SA
+  longint unsigned fail_cycle[int];
+  bit fail_read[int];
+
+  // Install written, its B response still due
+  longint unsigned install_pending[int];
+
+  // Installed again after a fault, waiting for the first fetch
+  longint unsigned reinstalled[int];
+
+  // Start taken from host memory at that fetch
+  longint unsigned start[int];
+  bit lease_due[int];
+  longint unsigned number_due[int];
+  longint unsigned number_after[int];
+
+  // AXI4-Lite command register writes in flight
+  bit [15:0] axil_addr_q[$];
+  bit [31:0] axil_data_q[$];
+  int axil_install_q[$];
+
+  int failures;
+  int violations;
+  int lease_checks;
+  int number_checks;
+
+  function void failed(int sa, bit read, longint unsigned now);
+    failures++;
+    if (!fail_cycle.exists(sa)) begin
+      fail_cycle[sa] = now;
+      fail_read[sa]  = read;
+    end
+    forget_restart(sa);
+  endfunction
+
+  function void forget_restart(int sa);
+    if (reinstalled.exists(sa)) reinstalled.delete(sa);
+    if (lease_due.exists(sa)) lease_due.delete(sa);
+    if (number_due.exists(sa)) number_due.delete(sa);
+  endfunction
+
+  // A newly raised AWVALID, checked before the responses of the same cycle
+  function void new_write(int sa, longint unsigned addr, longint unsigned now);
+    if (!fail_cycle.exists(sa) || fail_cycle[sa] >= now) return;
+    violations++;
+    sk_log::error($sformatf(
+                  "fault watch: SA %0d write to 0x%0h raised at cycle %0d, %0d cycles after the failing %s response at cycle %0d",
+                  sa,
+                  addr,
+                  now,
+                  now - fail_cycle[sa],
+                  fail_read[sa] ? "R" : "B",
+                  fail_cycle[sa]
+                  ));
+  endfunction
+
+  // Take the start from host memory at the first fetch after the new install
+  function void fetch(int sa, bit [255:0] flags_beat, bit [255:0] seq_beat, bit [255:0] state_beat,
+                      longint unsigned now);
+    longint unsigned seq;
+    longint unsigned lease;
+    if (!reinstalled.exists(sa)) return;
+    if (!flags_beat[SK_FLG_VALID] || flags_beat[SK_FLG_INGRESS]) return;
+    seq   = seq_beat[63:0];
+    lease = seq_beat[127:64];
+    start[sa] = state_beat[SK_STB_CHECKED_OUT] ? lease : seq;
+    lease_due[sa] = 1;
+    if (start[sa] != 64'hffff_ffff_ffff_ffff) begin
+      number_due[sa]   = start[sa] + 1;
+      number_after[sa] = reinstalled[sa];
+    end
+    sk_log::info($sformatf(
+                 "fault watch: SA %0d fetched at cycle %0d after its new install, host SEQ %0d LEASE %0d CHECKED_OUT %0d",
+                 sa, now, seq, lease, state_beat[SK_STB_CHECKED_OUT]));
+    reinstalled.delete(sa);
+  endfunction
+
+  // The lease write after that fetch must start from host memory
+  function void state_write(int sa, bit [255:0] first, bit [255:0] second);
+    longint unsigned want_lease;
+    if (!lease_due.exists(sa)) return;
+    lease_due.delete(sa);
+    lease_checks++;
+    want_lease = start[sa] > 64'hffff_ffff_ffff_ffff - 64'd65536 ? 64'hffff_ffff_ffff_ffff :
+        start[sa] + 64'd65536;
+    if (first[63:0] != start[sa] || first[127:64] != want_lease || !second[SK_STB_CHECKED_OUT])
+      sk_log::error($sformatf(
+                    "fault watch: SA %0d lease write after its new install carries SEQ %0d LEASE %0d CHECKED_OUT %0d, host memory gave start %0d",
+                    sa,
+                    first[63:0],
+                    first[127:64],
+                    second[SK_STB_CHECKED_OUT],
+                    start[sa]
+                    ));
+  endfunction
+
+  // The first number of that fetch is the start plus one. Packets that
+  // entered before the install may still carry numbers of the old line.
+  function void processed(int sa, longint unsigned number, longint unsigned in_cycle);
+    if (!number_due.exists(sa)) return;
+    if (number == number_due[sa]) begin
+      number_checks++;
+      number_due.delete(sa);
+    end else if (in_cycle > number_after[sa]) begin
+      number_checks++;
+      sk_log::error($sformatf(
+                    "fault watch: SA %0d first number after its new install is %0d, host memory gave %0d",
+                    sa, number, number_due[sa]));
+      number_due.delete(sa);
+    end
+  endfunction
+
+  // Follow CMD_WORD writes at the AXI4-Lite port
+  function void axil_sample(virtual sk_axil_if vif, longint unsigned now);
+    bit [15:0] addr;
+    bit [31:0] data;
+    int sa;
+    if (vif.awvalid && vif.awready) axil_addr_q.push_back(vif.awaddr);
+    if (vif.wvalid && vif.wready) axil_data_q.push_back(vif.wdata);
+    while (axil_addr_q.size() > 0 && axil_data_q.size() > 0) begin
+      addr = axil_addr_q.pop_front();
+      data = axil_data_q.pop_front();
+      sa = -1;
+      if (addr[15:2] == 14'(16'h0030 >> 2) && data[31:28] == SK_CMD_INSTALL) begin
+        sa = int'(data[11:0]);
+        forget_restart(sa);
+        if (fail_cycle.exists(sa)) begin
+          install_pending[sa] = fail_cycle[sa];
+          reinstalled[sa] = now;
+          fail_cycle.delete(sa);
+        end
+      end
+      axil_install_q.push_back(sa);
+    end
+
+    // An install refused by a full queue never runs, so the fault stays
+    if (vif.bvalid && vif.bready && axil_install_q.size() > 0) begin
+      sa = axil_install_q.pop_front();
+      if (sa >= 0 && install_pending.exists(sa)) begin
+        if (vif.bresp != SK_AXI_RESP_OKAY) begin
+          fail_cycle[sa] = install_pending[sa];
+          forget_restart(sa);
+        end
+        install_pending.delete(sa);
+      end
+    end
+  endfunction
+
+  // Commands in flight are lost in a block reset. The faults stay, since no
+  // SA is written again before its next install.
+  function void block_reset();
+    foreach (install_pending[sa]) fail_cycle[sa] = install_pending[sa];
+    install_pending.delete();
+    axil_addr_q.delete();
+    axil_data_q.delete();
+    axil_install_q.delete();
+    reinstalled.delete();
+    lease_due.delete();
+    number_due.delete();
+  endfunction
+
+  function longint unsigned last_fail(int sa);
+    return fail_cycle.exists(sa) ? fail_cycle[sa] : 0;
+  endfunction
+
+  function void report();
+    sk_log::info($sformatf(
+                 "fault watch: %0d failing responses, %0d writes raised after one, %0d lease writes and %0d first numbers checked after a new install",
+                 failures, violations, lease_checks, number_checks));
+  endfunction
 endclass
 
 class sk_host_mem;
@@ -50,6 +226,13 @@ class sk_host_mem;
 
   // Extra B latency for write-backs (CHECKED_OUT clear) of chosen SAs
   int write_back_delay[int];
+
+  // Write-after-fault check, egress only
+  sk_fault_watch watch;
+
+  // SAs whose write responses wait for the test to choose them
+  bit hold_writes_of[int];
+  longint unsigned now_cycle;
 
   sk_mem_fault faults[$];
   sk_rd_burst rd_q[$];
@@ -232,7 +415,7 @@ class sk_host_mem;
     foreach (b_q[i]) begin
       if (!seen[b_q[i].id]) begin
         seen[b_q[i].id] = 1;
-        if (b_q[i].due <= now) cands.push_back(b_q[i]);
+        if (b_q[i].due <= now && !b_q[i].held) cands.push_back(b_q[i]);
       end
     end
     if (cands.size() == 0) begin
@@ -317,6 +500,9 @@ class sk_host_mem;
       sk_log::error($sformatf(
                     "mem: fetch of SA %0d issued with %0d of its writes awaiting B", sa, wr_open[sa]
                     ));
+    if (watch != null)
+      watch.fetch(sa, peek(b.addr >> 5), peek((b.addr >> 5) + SK_CTX_MUT_BEAT),
+                  peek((b.addr >> 5) + SK_CTX_MUT_BEAT + 1), now);
 
     b.err_resp = take_fault(0, b.addr);
     if (b.err_resp != 0) begin
@@ -342,6 +528,7 @@ class sk_host_mem;
     w.id = vif.awid;
     w.addr = vif.awaddr;
     w.len = vif.awlen;
+    w.aw_cycle = now_cycle;
     sa = ctx_index(w.addr);
     offset = (w.addr - ctx_base) & 511;
     if (vif.awsize != 3'd5 || vif.awburst != 2'd1)
@@ -371,7 +558,9 @@ class sk_host_mem;
             $sformatf(
             "mem: WLAST wrong on beat %0d of a %0d-beat write", w.data.size() - 1, w.len + 1));
       if (w.data.size() == w.len + 1) begin
-        if (w.resp == 2'b00) apply_write(w);
+        if (watch != null) watch.state_write(ctx_index(w.addr), w.data[0], w.data[1]);
+        w.held = hold_writes_of.exists(ctx_index(w.addr));
+        if (w.resp == 2'b00 && !w.held) apply_write(w);
         if (trace)
           sk_log::info($sformatf(
                        "mem: W SA %0d SEQ %0d LEASE %0d STATE %0d%s",
@@ -392,10 +581,23 @@ class sk_host_mem;
     end
   endfunction
 
+  // Give a held write its response, writing host memory only when it is OKAY
+  function void settle(sk_wr_burst w, bit [1:0] resp);
+    if (!w.held) return;
+    w.held = 0;
+    w.resp = resp;
+    if (resp == 2'b00) apply_write(w);
+    else write_errors++;
+  endfunction
+
   function void sample (longint unsigned now);
     int sa;
+    now_cycle = now;
     if (!ctl.rst_n) begin
-      if (!in_reset) bridge_reset();
+      if (!in_reset) begin
+        bridge_reset();
+        if (watch != null) watch.block_reset();
+      end
       in_reset = 1;
       return;
     end
@@ -403,6 +605,7 @@ class sk_host_mem;
 
     // Read data
     if (vif.rvalid && vif.rready && r_show != null) begin
+      if (watch != null && vif.rresp[1]) watch.failed(ctx_index(r_show.addr), 1, now);
       r_show.beat++;
       if (r_show.beat > r_show.len) begin
         remove_read(r_show);
@@ -417,10 +620,14 @@ class sk_host_mem;
     if (vif.bvalid && vif.bready && b_show != null) begin
       sa = ctx_index(b_show.addr);
       if (trace) sk_log::info($sformatf("mem: B SA %0d resp %0d", sa, b_show.resp));
+      if (watch != null && vif.bresp[1]) watch.failed(sa, 0, now);
       if (wr_open.exists(sa)) wr_open[sa]--;
       remove_response(b_show);
       b_show = null;
     end
+
+    // A write address raised in this cycle, not one still waiting for AWREADY
+    if (watch != null && vif.awvalid && !aw_wait) watch.new_write(ctx_index(vif.awaddr), vif.awaddr, now);
 
     // Stable payload while waiting
     if (ar_wait && (!vif.arvalid || ar_prev != {vif.arid, vif.araddr, vif.arlen, vif.arsize, vif.arburst}))

@@ -21,6 +21,7 @@ package sk_tb_pkg;
   `include "sk_tb_corner.svh"
   `include "sk_tb_fence.svh"
   `include "sk_tb_renew.svh"
+  `include "sk_tb_flushrenew.svh"
   `include "sk_tb_irq.svh"
 
 endpackage

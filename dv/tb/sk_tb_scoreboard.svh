@@ -127,6 +127,7 @@ class sk_scoreboard;
 
   sk_cmd_window windows[int];
   sk_deferred deferred[int];
+  sk_fault_watch watch;
   longint unsigned observations;
 
   function int outstanding();
@@ -427,6 +428,7 @@ class sk_scoreboard;
                     ));
     last_seq[e.sa] = iv;
     if (!first_seq.exists(e.sa)) first_seq[e.sa] = iv;
+    if (watch != null) watch.processed(e.sa, iv, e.pkt.in_cycle);
   endfunction
 
   // Number that a CBC IV encrypts, or 0 when the block is not sequence, SPI and zeros

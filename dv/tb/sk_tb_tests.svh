@@ -7,6 +7,7 @@ typedef class sk_cover_tests;
 typedef class sk_corner_tests;
 typedef class sk_fence_tests;
 typedef class sk_renew_tests;
+typedef class sk_flushrenew_tests;
 typedef class sk_irq_tests;
 
 class sk_tests;
@@ -70,6 +71,10 @@ class sk_tests;
       "renew_err": begin
         sk_renew_tests renew_tests = new(env);
         renew_tests.run_test(name, found);
+      end
+      "flush_renew": begin
+        sk_flushrenew_tests flushrenew_tests = new(env);
+        flushrenew_tests.run_test(name, found);
       end
       "irq_latency": begin
         sk_irq_tests irq_tests = new(env);

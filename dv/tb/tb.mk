@@ -36,7 +36,7 @@ TB_RUNS ?= smoke:1 modes:2 random:3 random:17 exceptions:4 dr02:5 dr04:6 dr05:7 
 	cbc:50 cbc_mixed:51 cbc_perf:52 cbc_inval:53 \
 	axil_hold:60 install_park:61 store_full:62 ecc_pair:63 cbc_overload:64 install_held:65 \
 	fault_pileup:66 cmd_fence:67 ecc_six:68 set_wait:69 cbc_coll_full:70 fault_lost:71 \
-	renew_err:80 renew_err:81 irq_latency:82
+	renew_err:80 renew_err:81 irq_latency:82 flush_renew:87 flush_renew:88 flush_renew:89
 
 # Runs of TB_RUNS that fail on the present RTL, reported without failing test-top
 TB_KNOWN_FAIL ?=
