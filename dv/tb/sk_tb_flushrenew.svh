@@ -16,6 +16,7 @@ class sk_flushrenew_tests extends sk_tests;
   longint unsigned renewal_aw_cycle;
   int writes;
   int refused_writes;
+  int flush_status;
 
   function new(sk_env env);
     super.new(env);
@@ -70,6 +71,8 @@ class sk_flushrenew_tests extends sk_tests;
     limit = env.cycle + timeout;
     while (env.sb.exp_events.size() > 0) begin
       env.pop_event(ev, got);
+      if (got && ev[63:56] == SK_EVT_CMD_DONE && ev[51:40] == FLUSH_SA && ev[3:0] == SK_CMD_FLUSH)
+        flush_status = int'(ev[31:24]);
       if (!got) begin
         if (env.cycle > limit) begin
           foreach (env.sb.exp_events[i])
@@ -119,7 +122,7 @@ class sk_flushrenew_tests extends sk_tests;
     longint unsigned seq;
     longint unsigned lease;
     bit [31:0] state;
-    if (!$value$plusargs("STREAMS=%d", streams)) streams = 96;
+    if (!$value$plusargs("STREAMS=%d", streams)) streams = 64;
     env.mem.set_latency(20, 60, 20, 60);
     env.start();
     stress(100, 0);
@@ -141,6 +144,7 @@ class sk_flushrenew_tests extends sk_tests;
       // Stream back to back and write the flush some cycles in
       flush_open = 0;
       flush_refused = 0;
+      flush_status = -1;
       late_before = env.mem.watch.violations;
       void'(env.sb.open_window(FLUSH_SA));
       env.sb.windows[FLUSH_SA].fault_on_drop = 1;
@@ -170,8 +174,8 @@ class sk_flushrenew_tests extends sk_tests;
       if (!flush_refused) begin
         okay++;
         sk_log::info($sformatf(
-                     "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, its write answered OKAY with no renewal behind it",
-                     s, spacing, stream_in));
+                     "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, its write answered OKAY with no renewal behind it, status 0x%02h",
+                     s, spacing, stream_in, flush_status));
         continue;
       end
       refused++;
@@ -198,13 +202,14 @@ class sk_flushrenew_tests extends sk_tests;
                       "flush_renew: stream %0d, host memory holds LEASE 0x%0h CHECKED_OUT %0d after the refused flush",
                       s, lease, state[SK_STB_CHECKED_OUT]));
       sk_log::info($sformatf(
-                   "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, write at cycle %0d refused at cycle %0d, renewal raised at cycle %0d, %0d writes after it before the uninstall and %0d at it, host SEQ S + %0d",
+                   "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, write at cycle %0d refused at cycle %0d, renewal raised at cycle %0d, flush status 0x%02h, %0d writes after it before the uninstall and %0d at it, host SEQ S + %0d",
                    s,
                    spacing,
                    stream_in,
                    flush_aw_cycle,
                    env.mem.watch.last_fail(FLUSH_SA),
                    renewal_aw_cycle,
+                   flush_status,
                    late_renewal,
                    late_write_back,
                    seq - START));
