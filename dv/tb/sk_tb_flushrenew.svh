@@ -6,7 +6,7 @@ class sk_flushrenew_tests extends sk_tests;
   localparam longint unsigned TOP = 64'hffff_ffff_ffff_ffff;
   localparam int STREAM = 120;
   localparam int SPACING_MIN = 0;
-  localparam int SPACING_MAX = 240;
+  localparam int SPACING_MAX = 360;
 
   // Flush under way in the current stream
   bit flush_open;
