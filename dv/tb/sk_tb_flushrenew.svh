@@ -7,6 +7,7 @@ class sk_flushrenew_tests extends sk_tests;
   localparam int STREAM = 120;
   localparam int SPACING_MIN = 0;
   localparam int SPACING_MAX = 360;
+  localparam int HOLD = 300;
 
   // Flush under way in the current stream
   bit flush_open;
@@ -17,6 +18,12 @@ class sk_flushrenew_tests extends sk_tests;
   int writes;
   int refused_writes;
   int flush_status;
+  bit [7:0] flush_tag;
+  bit flush_done;
+  longint unsigned hold_until;
+  bit later_released;
+  bit released_before_done;
+  int fault_events;
 
   function new(sk_env env);
     super.new(env);
@@ -30,10 +37,10 @@ class sk_flushrenew_tests extends sk_tests;
     endcase
   endtask
 
-  // Answer the SA's held writes once their response is due. Renewals do not
-  // overlap each other and a flush waits for the renewal in flight, so the
-  // first write after the flush command that still has a later write behind
-  // it when its response is due is the flush.
+  // Answer the SA's held writes once their response is due. The first write
+  // after the flush command that has a later write behind it is refused. The
+  // write behind it is held until the flush completes, so a completion seen
+  // while it is held shows that the refused write was the flush write.
   task answer_writes();
     fork
       forever begin
@@ -49,6 +56,11 @@ class sk_flushrenew_tests extends sk_tests;
     if (env.mem.b_q.size() == 0) return;
     w = env.mem.b_q[0];
     if (!w.held || w.due > env.cycle) return;
+    if (flush_refused && !later_released) begin
+      if (!flush_done && env.cycle < hold_until) return;
+      later_released = 1;
+      released_before_done = !flush_done;
+    end
     later = env.mem.b_q.size() > 1 || env.mem.aw_q.size() > 0 || env.axi.awvalid;
     writes++;
     if (flush_open && !flush_refused && w.aw_cycle > flush_cmd_cycle && later) begin
@@ -57,11 +69,38 @@ class sk_flushrenew_tests extends sk_tests;
       renewal_aw_cycle = env.mem.b_q.size() > 1 ? env.mem.b_q[1].aw_cycle :
           env.mem.aw_q.size() > 0 ? env.mem.aw_q[0].aw_cycle : env.cycle;
       refused_writes++;
+      hold_until = env.cycle + HOLD;
       env.mem.settle(w, SK_AXI_RESP_DECERR);
     end else begin
       env.mem.settle(w, SK_AXI_RESP_OKAY);
     end
   endfunction
+
+  // Read one event, taking the flush completion and the SA's faults apart
+  task poll_event(output bit got);
+    bit [31:0] count;
+    bit [31:0] lo;
+    bit [31:0] hi;
+    bit [63:0] ev;
+    env.reg_read(16'h004C, count);
+    got = 0;
+    if (count == 0) return;
+    env.reg_read(16'h0040, lo);
+    env.reg_read(16'h0044, hi);
+    env.reg_write(16'h0048, 32'h0);
+    ev = {hi, lo};
+    got = 1;
+    env.events_seen++;
+    if (!flush_done && ev[63:56] == SK_EVT_CMD_DONE && ev[51:40] == FLUSH_SA &&
+        ev[39:32] == flush_tag && ev[3:0] == SK_CMD_FLUSH) begin
+      flush_done = 1;
+      flush_status = int'(ev[31:24]);
+    end else if (ev[63:56] == SK_EVT_SA_FAULT && ev[51:40] == FLUSH_SA) begin
+      fault_events++;
+    end else if (!env.sb.take_event(ev)) begin
+      sk_log::error($sformatf("event 0x%016h was not expected", ev));
+    end
+  endtask
 
   // Pop events until every expected one has been read
   task wait_expected(int timeout);
@@ -71,8 +110,6 @@ class sk_flushrenew_tests extends sk_tests;
     limit = env.cycle + timeout;
     while (env.sb.exp_events.size() > 0) begin
       env.pop_event(ev, got);
-      if (got && ev[63:56] == SK_EVT_CMD_DONE && ev[51:40] == FLUSH_SA && ev[3:0] == SK_CMD_FLUSH)
-        flush_status = int'(ev[31:24]);
       if (!got) begin
         if (env.cycle > limit) begin
           foreach (env.sb.exp_events[i])
@@ -117,8 +154,9 @@ class sk_flushrenew_tests extends sk_tests;
     int overflow_before;
     int base_accepted;
     longint unsigned stream_in;
-    bit [7:0] flush_tag;
-    bit [7:0] status;
+    int renewal_refused;
+    longint unsigned limit;
+    bit got;
     longint unsigned seq;
     longint unsigned lease;
     bit [31:0] state;
@@ -144,7 +182,11 @@ class sk_flushrenew_tests extends sk_tests;
       // Stream back to back and write the flush some cycles in
       flush_open = 0;
       flush_refused = 0;
+      flush_done = 0;
       flush_status = -1;
+      later_released = 0;
+      released_before_done = 0;
+      fault_events = 0;
       late_before = env.mem.watch.violations;
       void'(env.sb.open_window(FLUSH_SA));
       env.sb.windows[FLUSH_SA].fault_on_drop = 1;
@@ -160,25 +202,46 @@ class sk_flushrenew_tests extends sk_tests;
       flush_cmd_cycle = env.cycle;
       flush_open = 1;
       env.reg_write(16'h0030, {SK_CMD_FLUSH, flush_tag, 8'h00, 12'(FLUSH_SA)});
+
+      // Read events while the write behind a refused one is held
+      limit = env.cycle + 4000;
+      while (!flush_done && env.cycle < limit) begin
+        poll_event(got);
+        if (!got) env.wait_cycles(8);
+      end
       env.wait_idle();
       env.wait_cycles(100);
       flush_open = 0;
+      do poll_event(got); while (got);
+      env.sb.close_window(FLUSH_SA);
 
       // A refused flush write faults the SA once and completes with 0x04
-      status = flush_refused ? 8'h04 : 8'h00;
-      if (flush_refused) env.sb.exp_events.push_back({SK_EVT_SA_FAULT, 4'h0, 12'(FLUSH_SA), 40'h0});
-      env.sb.exp_events.push_back({SK_EVT_CMD_DONE, 4'h0, 12'(FLUSH_SA), flush_tag, status, 20'h0,
-                                   SK_CMD_FLUSH});
-      wait_expected(1500);
-      env.sb.close_window(FLUSH_SA);
+      if (!flush_done) sk_log::error($sformatf("flush_renew: stream %0d, the flush never completed", s));
+      if (fault_events != (flush_refused ? 1 : 0))
+        sk_log::error($sformatf("flush_renew: stream %0d, %0d SA-fault events for %0d refused writes",
+                                s, fault_events, flush_refused));
       if (!flush_refused) begin
         okay++;
+        if (flush_status != 0)
+          sk_log::error($sformatf("flush_renew: stream %0d, flush with no refused write completed with 0x%02h",
+                                  s, flush_status));
         sk_log::info($sformatf(
-                     "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, its write answered OKAY with no renewal behind it, status 0x%02h",
+                     "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, its write answered OKAY with no write behind it, status 0x%02h",
                      s, spacing, stream_in, flush_status));
         continue;
       end
-      refused++;
+      if (!released_before_done) begin
+        refused++;
+        if (flush_status != 8'h04)
+          sk_log::error($sformatf(
+                        "flush_renew: stream %0d, the flush completed with 0x%02h while the write behind its refused write was held",
+                        s, flush_status));
+      end else begin
+        renewal_refused++;
+        if (flush_status != 8'h00 && flush_status != 8'h04)
+          sk_log::error($sformatf("flush_renew: stream %0d, flush completed with 0x%02h", s,
+                                  flush_status));
+      end
       skm_fault(FLUSH_SA);
 
       // Host memory must stay as the last write before the error left it
@@ -202,13 +265,14 @@ class sk_flushrenew_tests extends sk_tests;
                       "flush_renew: stream %0d, host memory holds LEASE 0x%0h CHECKED_OUT %0d after the refused flush",
                       s, lease, state[SK_STB_CHECKED_OUT]));
       sk_log::info($sformatf(
-                   "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, write at cycle %0d refused at cycle %0d, renewal raised at cycle %0d, flush status 0x%02h, %0d writes after it before the uninstall and %0d at it, host SEQ S + %0d",
+                   "flush_renew: stream %0d, flush %0d cycles after the first packet at cycle %0d, write at cycle %0d refused at cycle %0d, next write raised at cycle %0d, %s, flush status 0x%02h, %0d writes after it before the uninstall and %0d at it, host SEQ S + %0d",
                    s,
                    spacing,
                    stream_in,
                    flush_aw_cycle,
                    env.mem.watch.last_fail(FLUSH_SA),
                    renewal_aw_cycle,
+                   released_before_done ? "flush done only after it was answered" : "flush done while it was held",
                    flush_status,
                    late_renewal,
                    late_write_back,
@@ -230,11 +294,12 @@ class sk_flushrenew_tests extends sk_tests;
     end
 
     sk_log::info($sformatf(
-                 "flush_renew: %0d streams, %0d flush writes refused, %0d followed by a write before the uninstall, %0d by a write at the uninstall, %0d flushes answered OKAY, %0d writes answered",
-                 streams, refused, followed_renewal, followed_write_back, okay, writes));
+                 "flush_renew: %0d streams, %0d flush writes refused, %0d renewal writes refused ahead of the flush write, %0d followed by a write before the uninstall, %0d by a write at the uninstall, %0d flushes answered OKAY, %0d writes answered",
+                 streams, refused, renewal_refused, followed_renewal, followed_write_back, okay,
+                 writes));
     if (refused < streams / 4)
       sk_log::error($sformatf(
-                    "flush_renew: only %0d of %0d flush writes had a renewal behind them", refused,
-                    streams));
+                    "flush_renew: only %0d of %0d flush writes were refused with a renewal behind them",
+                    refused, streams));
   endtask
 endclass
