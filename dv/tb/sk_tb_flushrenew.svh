@@ -155,6 +155,7 @@ class sk_flushrenew_tests extends sk_tests;
     int base_accepted;
     longint unsigned stream_in;
     int renewal_refused;
+    string order_note;
     longint unsigned limit;
     bit got;
     longint unsigned seq;
@@ -243,6 +244,8 @@ class sk_flushrenew_tests extends sk_tests;
                                   flush_status));
       end
       skm_fault(FLUSH_SA);
+      order_note = released_before_done ? "flush done only after it was answered" :
+          "flush done while it was held";
 
       // Host memory must stay as the last write before the error left it
       late_renewal = env.mem.watch.violations - late_before;
@@ -272,7 +275,7 @@ class sk_flushrenew_tests extends sk_tests;
                    flush_aw_cycle,
                    env.mem.watch.last_fail(FLUSH_SA),
                    renewal_aw_cycle,
-                   released_before_done ? "flush done only after it was answered" : "flush done while it was held",
+                   order_note,
                    flush_status,
                    late_renewal,
                    late_write_back,
