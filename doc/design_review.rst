@@ -6,7 +6,9 @@ They worked concrete cases through it and reported faults they could show. A
 second review of the plan added DR-13 to DR-18. The Murphi models of
 ``make model`` added M-1 and M-2. A code review of the egress build added
 R-1 to R-5, and a later code review added R-6 to R-10. A review of the
-plan that connects the CBC pool to both builds added C-1 to C-7. Each row
+plan that connects the CBC pool to both builds added C-1 to C-7. A code
+review of fault handling added F-1, and a review of its fix added F-2 to
+F-5. Each row
 gives the failing case, its severity, the fix and the test or run that
 covers it. A row whose test does not exist yet says so.
 
@@ -367,6 +369,68 @@ covers it. A row whose test does not exist yet says so.
      - None. The specification states it ("CBC ordering").
      - ``cbc_dr03`` (ingress, pool fully loaded). No test measures the GCM
        rate beside a CBC overload.
+   * - F-1
+     - A flush write of a cached SA is answered with an error. The SA
+       faults, but only a lease write error marked its line bad, so the
+       line later writes the exact number with CHECKED_OUT clear at
+       eviction, uninstall or invalidate, and packets already past lookup
+       ask for renewals that are written. The next fetch then starts below
+       the lease, and a write-back can overwrite a context the host wrote
+       after the fault event.
+     - high
+     - Every fault source drives one fault bus, which faults the SA in
+       ``sk_sac_cmd`` and marks the line that holds the SA bad in
+       ``sk_sac_lines``. Writes already queued when the SA faults are
+       discarded in ``sk_sac_mem`` by a sticky cancel bit per write slot and
+       reported in order as failed writes that are not new faults.
+     - ``wb_fault`` (83 to 86), ``flush_renew`` (87 to 89) and ``faultsrc``
+       (90 to 95) in egress, ``wbfault`` (76 to 79) in ingress, the
+       write-after-fault check of every top-level run, ``test-sac``
+       (``flush_fail_evict``, ``flush_fail_uninstall``,
+       ``flush_fail_invalidate``, ``flush_fail_renew``,
+       ``queued_write_cancel``, ``snap_unc_evict``, ``flush_fail_evict_ing``,
+       ``flush_fail_uninstall_ing``) and ``test-sacmem`` (discarded writes
+       under random response timing)
+   * - F-2
+     - Planned fix of F-1. A fault marks the line its source names. A failed
+       eviction write of SA a names the old line, now held by another SA,
+       while a fetch of a into a new line is already waiting for that
+       write. The fetch completes and its lease write is raised after the
+       failing B.
+     - high
+     - The fault marks the line found by the SA's set and tag, and the
+       lookup takes the fault bus for the descriptor it is deciding.
+     - ``faultsrc`` (refused eviction write-back with packets waiting on
+       the fetch, seed 93)
+   * - F-3
+     - Planned fix of F-1. With BREADY held low while the head slot is cancelled, a
+       B response taken in the cycle after another one is matched to the
+       slot behind the head, so responses shift by one slot.
+     - high
+     - The slot of a B response is the head plus one when a response was
+       taken in the previous cycle, and BREADY is low only while that slot
+       is cancelled.
+     - ``test-sacmem`` and the retire assertions of the ``sk_sac_mem``
+       checker in every run
+   * - F-4
+     - Planned fix of F-1. A write taken in the cycle of the failing B response, or
+       in the next one, is not yet in a slot when the response arrives and
+       reaches the fault bus two cycles later, so its address is loaded.
+       A registered read of the bad-line flag opens the same hole.
+     - high
+     - The take checks the failing B of this and the previous cycle, the
+       fault bus and an unregistered read of the line's flags, and no
+       address is loaded in a cycle with a fault or a failing B response.
+     - ``test-sac`` (``queued_write_cancel``) and the address assertions of
+       the ``sk_sac_mem`` checker
+   * - F-5
+     - Planned fix of F-1. A fault in the cycle that allocates its old line to
+       another SA marks the new SA's line bad, so that SA's packets drop
+       without a fault of their own.
+     - medium
+     - The line is matched against the tag it holds from the next cycle on.
+     - The line-marking assertion of the ``sk_sac_ctl`` checker. No
+       directed test times a fault to an allocation.
    * - R-11
      - Pipelined dispatch plan. The walker ends a line at the take of its
        last parked descriptor, while the list flag clears only in stage B.

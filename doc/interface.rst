@@ -582,8 +582,9 @@ status 0x04. One that finds the line faulted frees it without a write-back
 (uninstall and invalidate, status 0x00) or writes nothing (flush, status
 0x04). Packets of the SA that have passed lookup but not dispatch drop with
 reason 0x09. The next fetch after the install starts at the LEASE in host
-memory. Out of reset, BREADY is low only for one to three cycles each time
-a discarded write leaves the write queue.
+memory. BREADY is high from the second clock edge after the internal reset
+releases, except for one to three cycles each time a discarded write leaves
+the write queue.
 
 The key and hash-key material is never readable through any port.
 

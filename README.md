@@ -58,7 +58,8 @@ host memory and are cached on chip.
   corrected error is counted and scrubbed. An uncorrectable error on a
   clean line refetches the line in place and replays its packets in order,
   and commits in flight on the line wait for the refetched state. An
-  uncorrectable error on a dirty line, or an AXI error, faults the SA.
+  uncorrectable error on a dirty line, or an AXI error, faults the SA, and
+  no write of a faulted SA is issued until it is installed again.
 - Exactly one delivery, exception or drop record per input packet.
   Fragments, IPv4 options and IPv6 extension headers go to the exception
   stream. Ingress non-ESP traffic passes as bypass.
@@ -236,15 +237,38 @@ Limits of what is built:
   and no full-size ingress netlist of the present tree exists to time
   them. Every unit but `sk_sac` had positive slack in its own `make
   synth-unit` run.
-- Only lease-kind write errors mark a line bad in the SA cache control. A
-  flush write that is answered with an error faults the SA, but its line
-  can still be evicted and written back, and packets still in the
-  sequence pipeline can ask for a renewal. Faults that the cache control
-  finds itself (an uncorrectable word at dispatch or at a commit) do not
-  reach `sk_seq`, so packets already in its pipeline can still ask for a
-  renewal after the SA-fault event. A flush already queued when a renewal
-  fails can still be written after the failing response. These were found
-  by reading the RTL and have no test.
+- A fetch of an SA can still be issued after the SA has faulted, when its
+  packets were already waiting for that fetch behind a write-back of the SA
+  that then fails (`faultsrc`, seed 93). No write follows: its lease write
+  is discarded and the packets drop with reason 0x09. The specification
+  sets no rule for reads after a fault.
+- An egress flush waits for the lease write of a fetch, but a renewal asked
+  by a packet dispatched just before the flush's snapshot can still be
+  waiting for its B response when the flush write is raised (`flush_renew`
+  sees it in about half of its streams). Both writes carry state sampled in
+  issue order, so host memory never goes back to an older lease. When the
+  renewal then fails, the flush write is already out and the flush
+  completes with status 0x00. Whether "lease write" in the specification
+  of a flush includes renewals is not stated.
+- The top-level write-after-fault check of every run sees only faults that
+  show at the ports (an error response on a fetch or a write). Faults from
+  an uncorrectable word are checked only in `faultsrc` and `test-sac`, and
+  in mid-stream `faultsrc` can bound the fault only by the first 0x09 record
+  or `irq` after the broken word. The check stops when the install is
+  written, not when it runs.
+- That an uninstall's own write-back, once queued, cannot meet a fault of
+  its SA is argued from the RTL (the uninstall starts only after the
+  earlier writes of its SA are answered and the line has no packets) and
+  is not tested.
+- No test queues a write of an SA before a fault and installs the SA again
+  while that write still waits in the write slots. That the write stays
+  discarded rests on the sticky cancel bit of its slot and on the
+  `sk_sac_mem` checker, which fires on any address loaded for a cancelled
+  slot.
+- The fault bus feeds the write address load of `sk_sac_mem`. `make
+  synth-unit SYN_UNIT=sk_sac_mem` gives a worst setup slack of +773.8 ps at
+  450 MHz before placement, and `sk_sac_ctl` and `sk_sac` have not been
+  synthesized since the change.
 - In ingress a packet or commit whose own read is uncorrectable on a line
   that is already poisoned for another reason is not counted in
   `ECC_UNCORRECTABLE`.
