@@ -163,7 +163,8 @@ class sk_ing_host_mem extends sk_host_mem;
                       ));
       if (w.data.size() == w.len + 1) begin
         check_write(w);
-        if (w.resp == 2'b00) apply_write(w);
+        w.held = hold_writes_of.exists(ctx_index(w.addr));
+        if (w.resp == 2'b00 && !w.held) apply_write(w);
         if (trace)
           sk_log::info($sformatf(
                        "mem: W SA %0d %0d beats SEQ %0d STATE %0d%s",

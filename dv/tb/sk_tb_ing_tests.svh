@@ -8,6 +8,7 @@ typedef class sk_ing_cover_tests;
 typedef class sk_ing_corner_tests;
 typedef class sk_ing_fence_tests;
 typedef class sk_ing_wbfault_tests;
+typedef class sk_ing_wbqueue_tests;
 
 class sk_ing_tests;
   sk_ing_env env;
@@ -66,6 +67,10 @@ class sk_ing_tests;
       "wbfault": begin
         sk_ing_wbfault_tests wbfault_tests = new(env);
         wbfault_tests.run_test(name);
+      end
+      "wbqueue": begin
+        sk_ing_wbqueue_tests wbqueue_tests = new(env);
+        wbqueue_tests.run_test(name);
       end
       default: sk_log::error($sformatf("no test named %s", name));
     endcase

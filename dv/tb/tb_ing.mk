@@ -29,7 +29,8 @@ TB_ING_RUNS ?= smoke.1 cases.2 random.3 forged.4 replay.5 trailer.6 bypass.7 sa_
 	cmd_wb_err.60 ecc_corr.61 ecc_unc.62 install_park.63 cbc_full.64 cbc_overload.65 \
 	cmd_fence.66 ecc_six.67 set_wait.68 flush_traffic.69 flush_race.70 flush_fault.71 \
 	cbc_coll_full.72 tag_stall.73 ecc_dual.74 fault_lost.75 \
-	wbfault.76 wbfault.77 wbfault.78 wbfault.79
+	wbfault.76 wbfault.77 wbfault.78 wbfault.79 \
+	wbqueue.80 wbqueue.81
 
 # Runs of TB_ING_RUNS that fail on the present RTL, reported without failing test-top-ing.
 # ecc_dual counts a read of the state and the window with one corrected word each as two

@@ -25,6 +25,7 @@ package sk_tb_ing_pkg;
   `include "sk_tb_ing_corner.svh"
   `include "sk_tb_ing_fence.svh"
   `include "sk_tb_ing_wbfault.svh"
+  `include "sk_tb_ing_wbqueue.svh"
 
 endpackage
 
