@@ -250,6 +250,11 @@ Limits of what is built:
   renewal then fails, the flush write is already out and the flush
   completes with status 0x00. Whether "lease write" in the specification
   of a flush includes renewals is not stated.
+- The ingress run `wbqueue` queues a write-back of an SA behind a stalled
+  write address and then refuses the SA's flush write. Which line the
+  cache evicts cannot be seen at the ports, so the run passes even when no
+  write of the SA was queued, and only the `c_wb_cancelled` cover point of
+  `make coverage` shows that one was discarded.
 - The top-level write-after-fault check of every run sees only faults that
   show at the ports (an error response on a fetch or a write). Faults from
   an uncorrectable word are checked only in `faultsrc` and `test-sac`, and
