@@ -12,7 +12,10 @@ module sk_sac_cmd_sva #(
     input logic [FENCE_W-1:0] job_pool_cnt,
     input logic [FENCE_W-1:0] disp_gcm_cnt,
     input logic [FENCE_W-1:0] disp_pool_cnt,
-    input logic               fence_idle
+    input logic               fence_idle,
+    input logic [       11:0] cmd_sa,
+    input logic [     4095:0] installed,
+    input logic               cmd_installed
 );
 
   localparam logic [3:0] CMD_IDLE = 4'd0;
@@ -36,6 +39,12 @@ module sk_sac_cmd_sva #(
       (cmd_phase == CMD_DONE) && cmd_fence_used && ($past(cmd_phase) != CMD_IDLE) &&
       !(($past(cmd_phase) == CMD_PROBE) && $past(fence_idle)) |-> cmd_fenced);
 
+
+  // Check the flop copy of the command's installed bit after the probe
+  a_cmd_installed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (cmd_phase != CMD_IDLE) && (cmd_phase != CMD_PROBE) |-> cmd_installed == installed[cmd_sa]);
+
 endmodule
 
 bind sk_sac_cmd sk_sac_cmd_sva #(
@@ -50,5 +59,8 @@ bind sk_sac_cmd sk_sac_cmd_sva #(
     .job_pool_cnt       (job_pool_cnt),
     .disp_gcm_cnt       (disp_gcm_cnt),
     .disp_pool_cnt      (disp_pool_cnt),
-    .fence_idle         (fence_idle)
+    .fence_idle         (fence_idle),
+    .cmd_sa             (cmd_sa),
+    .installed          (installed),
+    .cmd_installed      (cmd_installed)
 );

@@ -156,6 +156,8 @@ module sk_sac_cmd #(
   reg     [  SK_WAYS-1:0] cmd_hitv;
   reg     [          1:0] cmd_way;
   reg                     cmd_tag_ok;
+  reg                     cmd_installed;
+  reg                     flt_on_cmd;
   wire    [SK_LINE_W-1:0] cmd_probe_line;
   wire                    alloc_probe_line;
   wire                    alloc_cmd_line;
@@ -282,7 +284,30 @@ module sk_sac_cmd #(
   assign cmd_free_valid = (cmd_release && cmd_line_unparked) ||
       ((cmd_phase == CMD_WAIT) && cmd_own_line && cmd_ready && cmd_is_uninstall &&
        cmd_line_bad) || (cmd_snap_req && dsp_sn_take && cmd_is_uninstall);
-  assign cmd_drop_valid = cmd_release && !cmd_line_unparked && !installed[cmd_sa];
+  assign cmd_drop_valid = cmd_release && !cmd_line_unparked && !cmd_installed;
+
+  // Follow the installed bit of the command's SA in a flop, to keep the map read out of
+  // the line and replay queue updates. The flop is valid from the cycle after the probe.
+  always @(*) begin
+    flt_on_cmd = 1'b0;
+    for (i = 0; i < FQ_SRC; i = i + 1) begin
+      if (flt_valid[i] && flt_sa[SK_SA_W*i+:SK_SA_W] == cmd_sa) begin
+        flt_on_cmd = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_installed <= 1'b0;
+    end else if (flt_on_cmd) begin
+      cmd_installed <= 1'b0;
+    end else if (cmd_map_valid) begin
+      cmd_installed <= cmd_map_installed;
+    end else begin
+      cmd_installed <= installed[cmd_sa];
+    end
+  end
 
   // Raise one event per SA that was not faulted before
   always @(*) begin : p_flt_new
