@@ -22,6 +22,11 @@ localparam SAC_FLT_FD = 2;
 localparam SAC_FLT_SNAP = 3;
 localparam SAC_FLT_CM = 4;
 
+// Lease block queries of the dispatch candidates, one line each
+localparam SAC_QL_FR = 0;
+localparam SAC_QL_RP = 1;
+localparam SAC_QL_LQ = 2;
+
 // Sequence unit operations
 localparam [1:0] SEQ_OP_PKT = 2'd0;
 localparam [1:0] SEQ_OP_FILL = 2'd1;

@@ -190,8 +190,8 @@ module sk_sac #(
   wire          ctl_sq_skip_s3;
   wire          ctl_sq_esn_s3;
   wire [ 255:0] ctl_sq_lim_s3;
-  wire [   7:0] ctl_sq_qline;
-  wire          seq_sq_blocked;
+  wire [  23:0] ctl_sq_qline;
+  wire [   2:0] seq_sq_blocked;
   wire          seq_res_valid;
   wire          seq_res_skip;
   wire          seq_res_drop;

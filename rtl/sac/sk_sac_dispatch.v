@@ -71,8 +71,8 @@ module sk_sac_dispatch #(
     output wire         ctl_sq_skip_s3,
     output wire         ctl_sq_esn_s3,
     output wire [255:0] ctl_sq_lim_s3,
-    output wire [  7:0] ctl_sq_qline,
-    input  wire         seq_sq_blocked,
+    output wire [ 23:0] ctl_sq_qline,
+    input  wire [  2:0] seq_sq_blocked,
     input  wire         seq_res_valid,
     input  wire         seq_res_skip,
     input  wire         seq_res_drop,
@@ -282,13 +282,16 @@ module sk_sac_dispatch #(
 
   // Re-parked descriptors go first, then the park lists, then lookup results. A blocked
   // replay holds everything behind it, and so does a shortage of refetch slots.
-  assign ctl_sq_qline = fr_valid ? fr_line : (rp_valid ? rp_line : lq_line);
+  assign ctl_sq_qline[SK_LINE_W*SAC_QL_FR+:SK_LINE_W] = fr_line;
+  assign ctl_sq_qline[SK_LINE_W*SAC_QL_RP+:SK_LINE_W] = rp_line;
+  assign ctl_sq_qline[SK_LINE_W*SAC_QL_LQ+:SK_LINE_W] = lq_line;
   assign fr_go = can_admit & ~mem_fd_valid & ~sn_valid & fr_valid & credit_ok &
-      (~fr_cache | fr_bad | (seq_sq_ready & ~seq_sq_blocked));
+      (~fr_cache | fr_bad | (seq_sq_ready & ~seq_sq_blocked[SAC_QL_FR]));
   assign rp_go = can_admit & ~mem_fd_valid & ~sn_valid & ~fr_valid & rp_valid & credit_ok &
-      (~rp_cache | rp_bad | (seq_sq_ready & ~seq_sq_blocked & (rf_room | rp_rf)));
+      (~rp_cache | rp_bad | (seq_sq_ready & ~seq_sq_blocked[SAC_QL_RP] & (rf_room | rp_rf)));
   assign lq_go = can_admit & ~mem_fd_valid & ~sn_valid & ~fr_valid & ~rp_valid & lq_valid &
-      credit_ok & (~lq_cache | lq_bad | (seq_sq_ready & ~seq_sq_blocked & (rf_room | lq_rf)));
+      credit_ok & (~lq_cache | lq_bad |
+                   (seq_sq_ready & ~seq_sq_blocked[SAC_QL_LQ] & (rf_room | lq_rf)));
 
   assign dsp_fd_take = fd_go;
   assign dsp_sn_take = sn_go;

@@ -25,9 +25,9 @@ module sk_seq #(
     input wire         ctl_sq_esn_s3,
     input wire [255:0] ctl_sq_lim_s3,
 
-    // Lease block query
-    input  wire [7:0] ctl_sq_qline,
-    output wire       seq_sq_blocked,
+    // Lease block queries, one per dispatch candidate
+    input  wire [23:0] ctl_sq_qline,
+    output wire [ 2:0] seq_sq_blocked,
 
     // Packet verdict, five cycles after the operation
     output wire        seq_res_valid,
@@ -239,7 +239,10 @@ module sk_seq #(
 
   assign op_take = ctl_sq_valid & seq_sq_ready;
   assign seq_sq_ready = run_q && (credit_used < WR_DEPTH[CREDIT_W-1:0]);
-  assign seq_sq_blocked = lease_block[ctl_sq_qline];
+  // Read the flag of each candidate, so that the choice among them comes after the read
+  assign seq_sq_blocked[SAC_QL_FR] = lease_block[ctl_sq_qline[SK_LINE_W*SAC_QL_FR+:SK_LINE_W]];
+  assign seq_sq_blocked[SAC_QL_RP] = lease_block[ctl_sq_qline[SK_LINE_W*SAC_QL_RP+:SK_LINE_W]];
+  assign seq_sq_blocked[SAC_QL_LQ] = lease_block[ctl_sq_qline[SK_LINE_W*SAC_QL_LQ+:SK_LINE_W]];
 
   // Read the state RAM at stage 1 from the registered operation, because the
   // handshake and line arrive late and fan out to every macro. The row is

@@ -30,9 +30,9 @@ module sk_seq_ing #(
 
     // Lease block query, never blocked in ingress
     /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [7:0] ctl_sq_qline,
+    input  wire [23:0] ctl_sq_qline,
     /* verilator lint_on UNUSEDSIGNAL */
-    output wire       seq_sq_blocked,
+    output wire [ 2:0] seq_sq_blocked,
 
     // Packet verdict, five cycles after the operation
     output wire        seq_res_valid,
@@ -546,7 +546,7 @@ module sk_seq_ing #(
   assign rd_en = v_s1 & (kind_s1 != SEQ_KIND_FILL) & (kind_s1 != SEQ_KIND_RELEASE);
   assign lim_rd_en = v_s1 & (kind_s1 == SEQ_KIND_COMMIT);
 
-  assign seq_sq_blocked = 1'b0;
+  assign seq_sq_blocked = 3'd0;
   assign seq_renew_valid = 1'b0;
   assign seq_renew_line = {SK_LINE_W{1'b0}};
 

@@ -116,8 +116,8 @@ module tb_seq_ing;
   logic          ctl_sq_skip_s3 = 1'b0;
   logic          ctl_sq_esn_s3 = 1'b0;
   logic [ 255:0] ctl_sq_lim_s3 = '0;
-  logic [   7:0] ctl_sq_qline = '0;
-  logic          seq_sq_blocked;
+  logic [  23:0] ctl_sq_qline = '0;
+  logic [   2:0] seq_sq_blocked;
   logic          seq_res_valid;
   logic          seq_res_skip;
   logic          seq_res_drop;
@@ -652,7 +652,7 @@ module tb_seq_ing;
           snap_after = -1;
         end
       end
-      if (seq_sq_blocked || seq_renew_valid) begin
+      if ((|seq_sq_blocked) || seq_renew_valid) begin
         error("egress lease outputs are active");
       end
 
