@@ -39,11 +39,12 @@ module sk_sac_cmd_sva #(
       (cmd_phase == CMD_DONE) && cmd_fence_used && ($past(cmd_phase) != CMD_IDLE) &&
       !(($past(cmd_phase) == CMD_PROBE) && $past(fence_idle)) |-> cmd_fenced);
 
-
-  // Check the flop copy of the command's installed bit after the probe
+  // Check the flop copy of the command's installed bit, which is stale only in the cycle
+  // after a command is accepted
   a_cmd_installed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (cmd_phase != CMD_IDLE) && (cmd_phase != CMD_PROBE) |-> cmd_installed == installed[cmd_sa]);
+      !(($past(cmd_phase) == CMD_IDLE) && (cmd_phase != CMD_IDLE)) |->
+      cmd_installed == installed[cmd_sa]);
 
 endmodule
 
