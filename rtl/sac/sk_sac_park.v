@@ -159,6 +159,20 @@ module sk_sac_park #(
   assign rq_slot_b = rq_wp + {{(SK_LINE_W - 1) {1'b0}}, rq_push_a};
   assign rq_slot_c = rq_slot_b + {{(SK_LINE_W - 1) {1'b0}}, rq_push_b};
 
+  // Replay queue storage with three push ports. It sits outside the reset block, so that
+  // the reset net does not gate its write enables.
+  always @(posedge clk) begin
+    if (rq_push_a) begin
+      rq_mem[rq_wp] <= rq_line_a;
+    end
+    if (rq_push_b) begin
+      rq_mem[rq_slot_b] <= rq_line_b;
+    end
+    if (rq_push_c) begin
+      rq_mem[rq_slot_c] <= rq_line_c;
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rp_phase <= RP_IDLE;
@@ -170,16 +184,6 @@ module sk_sac_park #(
       rq_rp <= {SK_LINE_W{1'b0}};
       rq_count <= {(SK_LINE_W + 1) {1'b0}};
     end else begin
-      // Replay queue with three push ports
-      if (rq_push_a) begin
-        rq_mem[rq_wp] <= rq_line_a;
-      end
-      if (rq_push_b) begin
-        rq_mem[rq_slot_b] <= rq_line_b;
-      end
-      if (rq_push_c) begin
-        rq_mem[rq_slot_c] <= rq_line_c;
-      end
       rq_wp <= rq_slot_c + {{(SK_LINE_W - 1) {1'b0}}, rq_push_c};
       if (rq_pop) begin
         rp_line <= rq_mem[rq_rp];
