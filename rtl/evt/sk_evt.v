@@ -143,6 +143,11 @@ module sk_evt #(
   assign s_axil_awready = rst_n & ~aw_held;
   assign s_axil_wready  = rst_n & ~w_held;
 
+  // Take accesses without the reset term, which keeps the reset net out of the address and
+  // data enables. The held flags are in reset themselves, so nothing is taken in reset.
+  wire aw_take = s_axil_awvalid & ~aw_held;
+  wire w_take = s_axil_wvalid & ~w_held;
+
   wire wr_exec = aw_held & w_held & ~s_axil_bvalid & ~clr_req;
   wire b_done = s_axil_bvalid & s_axil_bready;
 
@@ -151,12 +156,12 @@ module sk_evt #(
       aw_held <= 1'b0;
       w_held  <= 1'b0;
     end else begin
-      if (s_axil_awvalid && s_axil_awready) begin
+      if (aw_take) begin
         aw_held <= 1'b1;
       end else if (b_done) begin
         aw_held <= 1'b0;
       end
-      if (s_axil_wvalid && s_axil_wready) begin
+      if (w_take) begin
         w_held <= 1'b1;
       end else if (b_done) begin
         w_held <= 1'b0;
@@ -165,10 +170,10 @@ module sk_evt #(
   end
 
   always @(posedge clk) begin
-    if (s_axil_awvalid && s_axil_awready) begin
+    if (aw_take) begin
       aw_addr <= s_axil_awaddr;
     end
-    if (s_axil_wvalid && s_axil_wready) begin
+    if (w_take) begin
       w_data <= s_axil_wdata;
       w_strb <= s_axil_wstrb;
     end
@@ -745,6 +750,7 @@ module sk_evt #(
 
   // Track the host requests and answer the clear
   wire rd_sa_count;
+  wire ar_take;
   wire sa_read_done = (op_s3 == OP_READ);
   reg  rd_wait;
 
@@ -804,6 +810,7 @@ module sk_evt #(
   assign rd_cnt_sel     = ar_addr[3+:CNT_SEL_W];
   assign rd_cnt_low     = rd_cnt & ~ar_addr[2];
   assign s_axil_arready = rst_n & ~ar_pending & ~rd_wait & ~s_axil_rvalid;
+  assign ar_take = s_axil_arvalid & ~ar_pending & ~rd_wait & ~s_axil_rvalid;
   assign s_axil_rresp   = SK_AXIL_OKAY;
 
   always @(*) begin
@@ -854,7 +861,7 @@ module sk_evt #(
       end else if (rd_wait && sa_read_done) begin
         s_axil_rdata <= value_s3;
       end
-      if (s_axil_arvalid && s_axil_arready) begin
+      if (ar_take) begin
         ar_pending <= 1'b1;
       end else if (ar_pending) begin
         ar_pending <= 1'b0;
@@ -873,7 +880,7 @@ module sk_evt #(
   end
 
   always @(posedge clk) begin
-    if (s_axil_arvalid && s_axil_arready) begin
+    if (ar_take) begin
       ar_addr <= s_axil_araddr;
     end
   end
