@@ -3,7 +3,8 @@
 module sk_ram_1r1w #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter FLOPS  = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -24,7 +25,8 @@ module sk_ram_1r1w #(
   sk_ram_macro_1r1w #(
       .DEPTH (DEPTH),
       .WIDTH (WIDTH),
-      .ADDR_W(ADDR_W)
+      .ADDR_W(ADDR_W),
+      .FLOPS (FLOPS)
   ) u_macro (
       .clk    (clk),
       .wr_en  (wr_en),

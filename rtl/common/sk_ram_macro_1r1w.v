@@ -3,7 +3,8 @@
 module sk_ram_macro_1r1w #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 64,
-    parameter ADDR_W = 8
+    parameter ADDR_W = 8,
+    parameter FLOPS  = 0
 ) (
     input  wire              clk,
     input  wire              wr_en,
@@ -14,7 +15,8 @@ module sk_ram_macro_1r1w #(
     output wire [ WIDTH-1:0] rd_data
 );
 
-  // Arrays up to the flow's memory limit stay in flops
+  // Arrays up to the flow's memory limit stay in flops, and so does any array whose
+  // instance asks for flops
   localparam FLOP_MAX_BITS = 4096;
 
   // Tile shape by depth
@@ -30,7 +32,7 @@ module sk_ram_macro_1r1w #(
   genvar col;
 
   generate
-    if (DEPTH * WIDTH <= FLOP_MAX_BITS) begin : g_flop
+    if (FLOPS || (DEPTH * WIDTH <= FLOP_MAX_BITS)) begin : g_flop
       reg [WIDTH-1:0] mem[0:DEPTH-1];
       reg [WIDTH-1:0] read_word;
 

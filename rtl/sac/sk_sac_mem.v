@@ -596,10 +596,13 @@ module sk_sac_mem #(
     end
   endgenerate
 
+  // Keep the four slots in flops. In register files they would use 4 of 32 rows, and the
+  // slot pointer and the take would drive one address and enable pin per 46 bits.
   sk_ram_1r1w #(
       .DEPTH (WB_SLOTS),
       .WIDTH (WB_WIDTH),
-      .ADDR_W(WB_W)
+      .ADDR_W(WB_W),
+      .FLOPS (1)
   ) u_wb_buf (
       .clk    (clk),
       .wr_en  (mem_wr_take),
