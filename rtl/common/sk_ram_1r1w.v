@@ -4,7 +4,10 @@ module sk_ram_1r1w #(
     parameter DEPTH  = 256,
     parameter WIDTH  = 64,
     parameter ADDR_W = 8,
+    // Used by the macro mapping of synthesis only
+    /* verilator lint_off UNUSEDPARAM */
     parameter FLOPS  = 0
+    /* verilator lint_on UNUSEDPARAM */
 ) (
     input  wire              clk,
     input  wire              wr_en,

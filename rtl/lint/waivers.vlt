@@ -3,9 +3,6 @@
 // Shared localparam files define more than any one module uses
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "*"
 
-// The flop choice applies to the macro mapping of synthesis only
-lint_off -rule UNUSEDPARAM -file "*rtl/common/sk_ram_1r1w.v" -match "*FLOPS*"
-
 // The synchronizer output drives asynchronous reset pins by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/sk_rst_sync.v" -match "*"
 
