@@ -913,7 +913,8 @@ Synthesis
 
 ``make synth`` runs the ASAP7 reference flow on each build. Yosys reads the
 RTL through slang with ``SK_SYNTH_MACROS`` defined, so every RAM wrapper
-above 4,096 bits maps onto the PDK macros. The flow is hierarchical. Every
+above 4,096 bits maps onto the PDK macros unless its instance keeps it in
+flops. The flow is hierarchical. Every
 module above about 2,000 NAND2 equivalents is kept and mapped by its own ABC
 run, and smaller ones are flattened into their parents. OpenSTA then times
 the netlist at the slow corner (WC) with the 2.22 ns clock, 50 ps of
@@ -938,108 +939,134 @@ and the 20 worst paths with the units they cross. It fails when a report or
 one of its sections is missing. ``make synth-unit SYN_UNIT=<module>`` does
 the same for one module of the egress file list.
 
+Both builds meet the 450 MHz clock before placement (``make synth``).
+
 .. list-table::
    :header-rows: 1
 
-   * - Run
+   * - Build
      - Cells
-     - Area (um2)
+     - Flops
      - Macros
-     - WNS (ps)
-     - TNS (ns)
-   * - Egress, table S-box, earlier SA cache (``make synth``)
-     - 1,140,000
-     - not recorded
-     - 122
-     - -140.7
-     - -111.8
-   * - Egress, tower-field S-box, before the park-list change and the
-       refetch (``make synth``)
-     - 1,077,048
-     - 243,670
-     - 154
-     - -630.2
-     - -2,411.5
-   * - Ingress, same tree (``make synth``)
-     - 1,232,605
-     - 281,707
-     - 215
-     - -592.6
-     - -2,734.6
-   * - ``sk_sac_ctl`` with the park-list change
-       (``make synth-unit SYN_UNIT=sk_sac_ctl``)
-     - 406,789
-     - 96,595
-     - 21
-     - -385.6
-     - -1,703.8
-   * - ``sk_sac`` of the egress build with the park-list change and the
-       refetch (``make synth-unit SYN_UNIT=sk_sac``)
-     - 490,389
-     - 112,358
-     - 35
-     - -357.9
-     - -1,682.2
-   * - Egress, second timing attempt (``make synth``)
-     - 1,842,894
-     - 368,583
-     - 193
-     - -338.7
-     - -1,842.4
-   * - Ingress, second timing attempt (``make synth``)
-     - 2,065,858
-     - 413,192
-     - 229
-     - -1,306.5
-     - -2,300.4
-   * - ``sk_aes_round`` (``make synth-unit SYN_UNIT=sk_aes_round``)
-     - 6,647
-     - 763
+     - Area (um2)
+     - Worst setup slack (ps)
+     - Failing endpoints
+   * - Egress
+     - 1,703,448
+     - 207,721
+     - 195
+     - 349,739
+     - +99.5
      - 0
-     - see below
-     - see below
+   * - Ingress
+     - 1,991,289
+     - 239,430
+     - 199
+     - 400,394
+     - +200.7
+     - 0
 
-The first full-size runs failed in ``sk_sac`` on paths that start at
-``cmd_line`` in ``sk_sac_cmd``, read the tag of the command's line, decide
-``cmd_pin_park``, pass the lookup decision and the replay walker's finish,
-and end after 56 to 64 cells at the line flags or the park-list links. In
-ingress the read enable of the ``sk_seq_ing`` state RAM missed by 536 ps
-and 30 endpoints of ``sk_evt`` by up to 28 ps.
+.. list-table::
+   :header-rows: 1
 
-The second attempt changed these paths. The command follows the tag of its
-line in a flop (``cmd_tag_ok``), set at the probe and updated only when an
-allocation lands on that line, and the held flag of a set comes from flops
-only. The replay walker appends from the registered hit line. The per-line
-idle, unused and free flags are decoded before the line multiplexers, and a
-count takes one adder per update. ``sk_seq`` and ``sk_seq_ing`` read their
-state, window and limit RAMs at stage 1 from registered signals.
+   * - Unit
+     - Egress cells
+     - Egress area (um2)
+     - Ingress cells
+     - Ingress area (um2)
+   * - ``sk_buf``
+     - 59,378
+     - 29,719
+     - 63,721
+     - 30,159
+   * - ``sk_frm``
+     - 170,148
+     - 44,953
+     - 183,197
+     - 36,368
+   * - ``sk_lkp``
+     - none
+     - none
+     - 35,248
+     - 15,798
+   * - ``sk_sac``
+     - 498,814
+     - 110,145
+     - 536,677
+     - 117,849
+   * - ``sk_seq``
+     - 34,340
+     - 7,938
+     - 143,075
+     - 32,451
+   * - ``sk_gcm``
+     - 362,628
+     - 48,416
+     - 357,409
+     - 48,287
+   * - ``sk_cbh``
+     - 503,662
+     - 89,499
+     - 583,932
+     - 98,709
+   * - ``sk_evt``
+     - 51,576
+     - 15,769
+     - 53,407
+     - 15,824
+   * - top level
+     - 22,902
+     - 3,299
+     - 34,623
+     - 4,949
 
-The two full-size runs of the second attempt were made before the command
-fence, the refetch through the fill slots, the lookup's wait queue and the
-CBC round-key pairs were added, and no full-size run of the present tree
-has been made. The figures below are those of the earlier tree.
+The worst egress path, 27 cells and +99.5 ps, starts at the GCM plan
+pointer of the back editor's merge (``gcm_plan_ptr`` in
+``sk_frm_back_merge``), forms the back editor's job readiness, crosses the
+top level as ``sac_job_ready``, becomes the job pop and the release of a
+dispatched packet in ``sk_sac_dispatch``, and ends at the dispatched counts
+of the line table in ``sk_sac_lines``. The pointer is also the read address
+of the plan RAM macros, so its first gate carries their pin load. The worst
+ingress path, 41 cells and +200.7 ps, starts at the line of a finished fill
+(``mem_fd_line`` in ``sk_sac_fill``), reads the refetch flag of that line,
+passes the dispatch admission of the fill and ends at the refetch slot
+counts of ``sk_sac_refetch`` and at the replay queue. Hold is not repaired
+before the clock tree is built, and the worst hold slack of both builds is
+-52.3 ps, at register-file macros against an ideal clock.
 
-In the second attempt's ingress run 2,139 endpoints of ``sk_sac`` fail, to
--1,306.5 ps, and 37 of ``sk_evt``, to -162.7 ps. The worst paths run 28
-cells from ``cmd_sa`` in ``sk_sac_cmd`` to the park queue (``rq_mem`` in
-``sk_sac_park``), and one OA211 gate on them takes 2.0 ns for a fanout of
-4, because its load is not buffered before placement. Registering the
-command's SA compare for the park queue would shorten them.
+Before placement the synchronized reset is one unbuffered net to more than
+32,000 flops, and its transition is hundreds of nanoseconds. The timing
+script makes the paths it launches a false path, but any gate that takes
+the reset as a data input passes that transition on to the data path
+behind it. The RTL therefore keeps the reset out of data logic. Registers
+and arrays that have no reset value (the replay queue of ``sk_sac_park``, the event queue of
+``sk_sac_cmd``, the AXI4-Lite address and data registers of ``sk_evt``) are
+written in blocks without a reset, and the AXI4-Lite readies, which must be
+low in reset, carry the reset only at the port while the held flags and
+registers behind them load from the valid and the held flag alone.
 
-In the second attempt's egress run every failing endpoint lies in ``sk_sac``
-(10,268 endpoints to -338.7 ps, and 4 in the ``sk_seq`` part to -84.6 ps).
-The worst path, 58 cells, starts at the replay walker's line (``rp_line``
-in ``sk_sac_park``), passes the park and dispatch selection, the blocked
-flag of that line in ``sk_seq`` (a 256-way multiplexer), the dispatch take,
-and ends at the dispatched counts of the line table in ``sk_sac_lines``.
-Reading the blocked flag of the replay head one cycle ahead would take the
-multiplexer out of it.
+Wide RAM ports load their drivers with one macro pin per tile, which the
+synthesis mapper does not buffer. The SA cache's write-back buffer holds
+four slots and is kept in flops (``FLOPS`` of ``sk_ram_1r1w``), because in
+register files it would use 4 of 32 rows while its slot pointer and take
+drove 34 address and enable pins in ingress. Other paths are kept short by
+construction. The command's installed bit is held
+in a flop (``cmd_installed``) rather than read through the 4,096-way map,
+and an assertion keeps the two equal. The lease block flag of each dispatch
+candidate is read side by side in ``sk_seq``, so the choice among the
+candidates comes after the 256-way read. The command follows the tag of its
+line in a flop (``cmd_tag_ok``), and ``sk_seq`` and ``sk_seq_ing`` read
+their state, window and limit RAMs at stage 1 from registered signals.
 
-Every unit but ``sk_sac`` closes in its own run (``make synth-unit``),
-with the worst register-to-register slack below. The ingress engine is
-measured on a copy of the RTL whose ``sk_cbh_eng`` defaults to
-``DIRECTION = 1``, with ``SYN_UNIT_LIST=ingress``. The ``sk_evt`` endpoints
-that fail in the ingress build start in other units.
+The two builds took 49 and 55 minutes from start to timing report side by
+side on 8 cores, with test runs beside them, and Yosys at a peak of 3.5 GB (egress) and 3.9 GB
+(ingress).
+
+Each unit below also closes in a run of its own (``make synth-unit``),
+with the worst register-to-register slack below. These runs were made on
+earlier trees of each unit and were not repeated for the present one. The
+ingress engine is measured on a copy of the RTL whose ``sk_cbh_eng``
+defaults to ``DIRECTION = 1``, with ``SYN_UNIT_LIST=ingress``.
 
 .. list-table::
    :header-rows: 1
@@ -1098,7 +1125,8 @@ The kept ``sk_gcm_aes`` module holds about 67,000 cells of key-schedule and
 stage registers outside its 28 rounds, above the few tens of thousands
 each ABC run should get. Every other kept module is below 60,000 cells.
 
-One AES round with the tower-field S-box takes 6,647 cells and 763 um2, so
+One AES round with the tower-field S-box takes 6,647 cells and 763 um2
+(``make synth-unit SYN_UNIT=sk_aes_round``), so
 the two keystream lanes of ``sk_gcm`` spend about 21,400 um2 on their 28
 rounds. The round is combinational, and its unit run times it between ports
 with the 600 ps budgets on both sides. Its longest path through S-box,

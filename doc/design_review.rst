@@ -494,5 +494,6 @@ R-11 to R-16 come from a review of a plan that makes SA cache dispatch a
 registered pipeline. In that plan the per-line flags of each candidate are
 read into registers one cycle before admission (stage C), a request is
 admitted in stage A, and the counts and park lists of its line are updated
-in stage B. The pipeline is not in the RTL yet, so these rows apply to the
-plan only, and their fixes are to be built with it.
+in stage B. The pipeline is not in the RTL, which meets its clock without
+it, so these rows apply to the plan only, and their fixes are to be built
+with it if it is ever needed.

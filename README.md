@@ -154,7 +154,7 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Proof of the replay commit (a sequence number accepted at most once, the window changed only at an accepted commit) | proved at a 16-packet window | missed: no proof exists | `make formal` |
 | Proof of single disposition (one delivery, exception or drop record per input packet) | proved at four cache entries | missed: no proof exists | `make formal` |
 | CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 79 min 47 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`, nothing else running) | `.ci/run` |
-| Clock | 450 MHz in ASAP7 | missed before placement: setup WNS -338.7 ps (egress) and -1,306.5 ps (ingress) at the slow corner | `make synth` |
+| Clock | 450 MHz in ASAP7 | met before placement at the slow corner: worst setup slack +99.5 ps (egress) and +200.7 ps (ingress), no failing endpoint | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
 at the same ports as the GCM figures in the steady state.
@@ -165,18 +165,18 @@ address to the dispatch of its first packet (egress includes the lease
 write).
 
 Synthesis on ASAP7 (`make -j2 synth`, slow corner, 2.22 ns clock, data pins
-only before placement) of the tree before the command fence, the refetch
-through the fill slots, the lookup's wait queue and the CBC round-key pairs
-were added. The present tree has not been synthesized at full size.
+only before placement):
 
-| Build | Cells | Flops | Macros | Area (um2) | Setup WNS (ps) | Setup TNS (ns) | Failing endpoints |
+| Build | Cells | Flops | Macros | Area (um2) | Worst setup slack (ps) | Setup TNS (ns) | Failing endpoints |
 |---|---|---|---|---|---|---|---|
-| Egress | 1,842,894 | 234,755 | 193 | 368,583 | -338.7 | -1,842.4 | 10,272 |
-| Ingress | 2,065,858 | 258,514 | 229 | 413,192 | -1,306.5 | -2,300.4 | 2,176 |
+| Egress | 1,703,448 | 207,721 | 195 | 349,739 | +99.5 | 0 | 0 |
+| Ingress | 1,991,289 | 239,430 | 199 | 400,394 | +200.7 | 0 | 0 |
 
-The egress build took 1 h 24 min from start to timing report (Yosys
-1 h 16 min at 4.0 GB peak) and the ingress build 1 h 38 min (Yosys 1 h 30
-min at 4.5 GB), side by side and with a CI run beside them on 8 cores.
+The egress build took 49 min from start to timing report (Yosys 45 min at
+3.5 GB peak) and the ingress build 55 min (Yosys 51 min at 3.9 GB), side by
+side on 8 cores with test runs beside them. Hold is not repaired before the
+clock tree is built, and both builds have a worst hold slack of -52.3 ps at
+register-file macros against an ideal clock.
 
 The area of every unit and the worst paths are in `doc/architecture.rst`
 ("Synthesis").
@@ -213,30 +213,18 @@ Limits of what is built:
   so packets in flight when a limit is reached still commit.
 - The SA table has no SECDED. A corrupted key gives a 0x06 drop, and a
   corrupted SA index sends the packet to an SA whose key fails its ICV.
-- The clock misses 450 MHz before placement after two attempts (`make
-  synth`, egress -338.7 ps, ingress -1,306.5 ps). In ingress the worst
-  paths run 28 cells from the command's SA (`cmd_sa` in `sk_sac_cmd`) to
-  the park queue (`rq_mem` in `sk_sac_park`), and one OA211 gate on them
-  takes 2.0 ns for a fanout of 4, a load that is not yet buffered before
-  placement. 37 endpoints of `sk_evt` miss by up to 162.7 ps. In egress
-  every failing path lies in the SA cache, and the worst run 58 cells from
-  the replay walker's line
-  (`rp_line` in `sk_sac_park`) through the dispatch take and the
-  `sk_seq` blocked flag of the line (a 256-way multiplexer) to the
-  dispatched counts of the line table. The second attempt registered the
-  command's own-line check and held flag, took the replay append from the
-  registered hit line, split the per-line count update and read the
-  sequence state RAMs a stage earlier. That removed the command path of
-  the first run (-630.2 ps egress, -592.6 ps ingress) and the `sk_seq_ing`
-  read-enable path (-536.3 ps). A pipelined dispatch, which reads the
-  per-line flags of every candidate into registers a cycle before
-  admission and updates counts and park lists a stage after it, has been
-  planned and reviewed (rows R-11 to R-16 of `doc/design_review.rst`) but
-  is not in the RTL. The sources of the 37 `sk_evt` endpoints were not
-  confirmed: reading the RTL found no `sk_evt` input fed by deep logic,
-  and no full-size ingress netlist of the present tree exists to time
-  them. Every unit but `sk_sac` had positive slack in its own `make
-  synth-unit` run.
+- Before placement the synchronized reset is one unbuffered net with a
+  transition of hundreds of nanoseconds. The timing script makes the paths
+  it launches a false path, but a gate that takes the reset as a data input
+  would still pass that transition on to the data path behind it. In the
+  present netlists the only gates that take it are the three AXI4-Lite
+  readies, which drive nothing but their ports (the loads of the reset net
+  were listed in both builds with OpenSTA), but nothing in `make synth`
+  checks for another.
+- The worst egress path before placement (+99.5 ps) runs from the GCM plan
+  pointer of the back editor, which also drives the read address of the
+  plan RAM macros, through the job readiness to the dispatched counts of
+  the line table. Its margin is the smallest in either build.
 - A fetch of an SA can still be issued after the SA has faulted, when its
   packets were already waiting for that fetch behind a write-back of the SA
   that then fails (`faultsrc`, seed 93). No write follows: its lease write
@@ -250,6 +238,13 @@ Limits of what is built:
   renewal then fails, the flush write is already out and the flush
   completes with status 0x00. Whether "lease write" in the specification
   of a flush includes renewals is not stated.
+- `faultsrc` at seed 202, which is not one of its listed runs, fails: in
+  the combination of a flush write with packets in flight, the fourth
+  write of SA 832 is answered DECERR and the flush completes with status
+  0x00 where the test expects 0x04 (`faultsrc: 779 passed, 2 failed`). The
+  SA's numbers are near 2^64 - 1, where every packet writes the lease, so
+  this looks like the flush and renewal case above, but it has not been
+  traced. Seeds 201 and 203 to 206 pass.
 - The ingress run `wbqueue` queues a write-back of an SA behind a stalled
   write address and then refuses the SA's flush write. Which line the
   cache evicts cannot be seen at the ports, so the run passes even when no
@@ -270,10 +265,6 @@ Limits of what is built:
   discarded rests on the sticky cancel bit of its slot and on the
   `sk_sac_mem` checker, which fires on any address loaded for a cancelled
   slot.
-- The fault bus feeds the write address load of `sk_sac_mem`. `make
-  synth-unit SYN_UNIT=sk_sac_mem` gives a worst setup slack of +773.8 ps at
-  450 MHz before placement, and `sk_sac_ctl` and `sk_sac` have not been
-  synthesized since the change.
 - In ingress a packet or commit whose own read is uncorrectable on a line
   that is already poisoned for another reason is not counted in
   `ECC_UNCORRECTABLE`.
