@@ -270,8 +270,9 @@ module sk_evt_cmd_fv (
 
   always @(*) begin
     if (rst_n && started) begin
-      assert (write_addr == u_evt.aw_addr);
-      assert (write_data == u_evt.w_data);
+      // The block may load its address and data registers while they are not held
+      if (u_evt.aw_held) assert (write_addr == u_evt.aw_addr);
+      if (u_evt.w_held) assert (write_data == u_evt.w_data);
       assert (queued_in == push_q);
       if (u_evt.clr_req) begin
         assert (u_evt.aw_word == SK_REG_SA_DROP_COUNT[15:2]);
