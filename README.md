@@ -147,13 +147,13 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Egress, N = 1,500 bytes, one CBC packet in two | CBC at least 24 Gb/s, GCM reported | CBC 27.3 Gb/s (M = 197.73), GCM 25.9 Gb/s (M = 208.35) | `make test` (`cbc_overload`) |
 | Egress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 26.7 Gb/s (M = 202.38), GCM 55.3 Gb/s (M = 97.72) | `make test` (`cbc_overload`) |
 | Ingress, N = 1,500 bytes, one CBC packet in three | CBC at least 24 Gb/s, GCM reported | CBC 25.7 Gb/s (M = 210.3), GCM 52.0 Gb/s (M = 103.8) | `make test` (`cbc_overload`, ingress) |
-| Line coverage of the RTL, both builds | at least 90% | 99.0% (2,286 of 2,309 line points) | `make coverage` |
-| Branch coverage of the RTL, both builds | at least 90% | 98.8% (1,792 of 1,814) | `make coverage` |
+| Line coverage of the RTL, both builds | at least 90% | 99.0% (2,299 of 2,322 line points) | `make coverage` |
+| Branch coverage of the RTL, both builds | at least 90% | 98.8% (1,790 of 1,812) | `make coverage` |
 | Cover points of the test plan | every one hit | 148 of 154 hit, the other 6 listed with reasons in `dv/coverage/cover_missed.tsv` | `make coverage` |
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
 | Proof of the replay commit (a sequence number accepted at most once, the window changed only at an accepted commit) | proved at a 16-packet window | missed: no proof exists | `make formal` |
 | Proof of single disposition (one delivery, exception or drop record per input packet) | proved at four cache entries | missed: no proof exists | `make formal` |
-| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 79 min 47 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`, nothing else running) | `.ci/run` |
+| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 47 min 26 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`, nothing else running) | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | met before placement at the slow corner: worst setup slack +99.5 ps (egress) and +200.7 ps (ingress), no failing endpoint | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
@@ -302,12 +302,6 @@ Limits of what is built:
   `sk_cbh_eng` netlists have no path from an input to an output, so their
   SDCs give every port half the period. In `sk_evt` the ports that are
   block ports take the block's 600 ps budgets.
-- CI on 2 cores (`CI=true taskset -c 0,1 bash .ci/run` in a fresh clone
-  with an empty HOME) took 79 min 47 s, 13 s inside the 80-minute target.
-  Most of the time goes to the planted-fault rows whose test is
-  `test-sac` (4 to 8 minutes each on 2 cores), which rebuild and run all
-  three SA cache harnesses. Any further test makes the target fail unless
-  that time is cut.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
