@@ -31,14 +31,14 @@ endif
 -include dv/model/model.mk
 -include dv/tb/tb.mk
 -include syn/synth.mk
--include syn/layout.mk
+-include syn/pnr/pnr.mk
 -include dv/formal/formal.mk
 -include dv/coverage/coverage.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-units elab model mutants formal coverage venv
 
 help:
-	@echo "targets: lint test elab model mutants formal coverage synth layout venv"
+	@echo "targets: lint test elab model mutants formal coverage synth pnr venv"
 
 # Python packages for the checks
 venv: $(BUILD)/venv/.done

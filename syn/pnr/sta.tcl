@@ -1,4 +1,4 @@
-# Routed unit timing at both corners
+# Routed unit checks at both corners
 
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
@@ -44,9 +44,28 @@ sk_value $rpt core_area_um2 [format %.1f [expr {double([$core dx]) * [$core dy] 
 sk_value $rpt design_area_um2 [sta::format_area [rsz::design_area] 1]
 sk_value $rpt utilization_percent [format %.1f [expr {[rsz::utilization] * 100}]]
 
+# Count signal nets with two or more pins and no routed wire
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+sk_value $rpt unrouted_nets $unrouted
+
+# List inputs without a delay and endpoints without a check
+sk_section $rpt constraints
+check_setup -verbose -no_input_delay -unconstrained_endpoints >> $rpt
+
 # Report setup and hold at each corner
 foreach corner $::env(CORNERS) {
-  puts "layout sta: $corner corner"
+  puts "pnr sta: $corner corner"
   sk_section $rpt "setup_worst $corner"
   report_checks -scenes $corner -path_delay max -group_path_count 1 -endpoint_path_count 1 \
     -format end -digits 1 >> $rpt

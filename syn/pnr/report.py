@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Layout summary
+# Unit layout summary and limit check
 
 import os
 import re
@@ -18,7 +18,7 @@ POWER_SKIP = re.compile(r"^(|-+|Group\s+Internal\s+Switching\s+Leakage\s+Total|"
 
 
 def fail(message):
-    print(f"layout report: {message}")
+    print(f"pnr: {message}")
     sys.exit(1)
 
 
@@ -107,23 +107,31 @@ def main():
         if not pair:
             fail(f"unparsed line in summary: {line}")
         summary[pair.group(1)] = pair.group(2)
-    for key in ("parasitics", "macros", "core_area_um2", "design_area_um2", "utilization_percent"):
+    for key in ("parasitics", "macros", "core_area_um2", "design_area_um2", "utilization_percent",
+                "unrouted_nets"):
         if key not in summary:
             fail(f"summary lacks {key}")
 
     drc = read_drc(report_dir.replace(os.sep + "reports" + os.sep, os.sep + "logs" + os.sep))
 
-    print(f"layout: {unit}, parasitics from {summary['parasitics']}")
+    unconstrained = [line for line in section(sections, "constraints") if line.strip()]
+
+    misses = []
+    print(f"pnr: {unit}, parasitics from {summary['parasitics']}")
     print(f"  {'corner':6} {'setup WNS':>10} {'TNS':>9} {'fails':>6} {'worst':>8}"
           f" {'hold WNS':>9} {'TNS':>9} {'fails':>6} {'worst':>8} {'power':>9}")
     for corner in CORNERS:
         setup_worst = end_slacks(section(sections, f"setup_worst {corner}"), f"setup_worst {corner}")
-        setup_fail = end_slacks(section(sections, f"setup_failing {corner}"), f"setup_failing {corner}")
+        setup_fail = [s for s in end_slacks(section(sections, f"setup_failing {corner}"), f"setup_failing {corner}") if s < 0]
         hold_worst = end_slacks(section(sections, f"hold_worst {corner}"), f"hold_worst {corner}")
-        hold_fail = end_slacks(section(sections, f"hold_failing {corner}"), f"hold_failing {corner}")
+        hold_fail = [s for s in end_slacks(section(sections, f"hold_failing {corner}"), f"hold_failing {corner}") if s < 0]
         if not setup_worst or not hold_worst:
             fail(f"no timed path at {corner}")
         power = read_power(section(sections, f"power {corner}"), f"power {corner}")
+        if setup_fail:
+            misses.append(f"{len(setup_fail)} setup endpoints fail at {corner}")
+        if hold_fail:
+            misses.append(f"{len(hold_fail)} hold endpoints fail at {corner}")
         print(f"  {corner:6} {min(0.0, min(setup_worst)):8.1f}ps {sum(setup_fail) / 1000:7.3f}ns "
               f"{len(setup_fail):6} {min(setup_worst):6.1f}ps {min(0.0, min(hold_worst)):7.1f}ps "
               f"{sum(hold_fail) / 1000:7.3f}ns {len(hold_fail):6} {min(hold_worst):6.1f}ps "
@@ -131,7 +139,20 @@ def main():
     print(f"  DRC violations after detailed routing: {drc}")
     print(f"  core area: {float(summary['core_area_um2']):,.1f} um2, cell and macro area "
           f"{float(summary['design_area_um2']):,.1f} um2, utilization {summary['utilization_percent']}%")
-    print(f"  macros: {summary['macros']}")
+    print(f"  macros: {summary['macros']}, unrouted nets: {summary['unrouted_nets']}")
+    if summary["parasitics"] != "extracted":
+        misses.append("no extracted parasitics")
+    if drc:
+        misses.append(f"{drc} DRC violations")
+    if int(summary["unrouted_nets"]):
+        misses.append(f"{summary['unrouted_nets']} unrouted nets")
+    if unconstrained:
+        misses.append(f"{len(unconstrained)} lines of unconstrained inputs or endpoints")
+        for line in unconstrained[:20]:
+            print(f"  {line}")
+    if misses:
+        fail(f"{unit} misses: " + ", ".join(misses))
+    print(f"pnr: {unit} meets its limits")
 
 
 if __name__ == "__main__":
