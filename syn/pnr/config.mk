@@ -10,10 +10,11 @@ include $(SK_ROOT)/syn/config.mk
 export SDC_FILE = $(SK_ROOT)/syn/pnr/constraints.sdc
 export SK_PNR_DIR = $(SK_ROOT)/syn/pnr
 
-# Name the ports of the build, which the SDC gives the block budgets
+# Name the ports of the build and the outputs that other units also read
 SK_BUILD_TOP = $(SK_ROOT)/rtl/top/sk_$(SK_BUILD)_top.v
 export SK_BLOCK_INPUTS := $(shell awk '/^ *input/ {gsub(",", "", $$NF); print $$NF}' $(SK_BUILD_TOP))
 export SK_BLOCK_OUTPUTS := $(shell awk '/^ *output/ {gsub(",", "", $$NF); print $$NF}' $(SK_BUILD_TOP))
+export SK_SHARED_OUTPUTS := $(foreach name,$(SK_BLOCK_OUTPUTS),$(if $(filter-out 0 1,$(shell grep -c '($(name))' $(SK_BUILD_TOP))),$(name)))
 
 # Set the unit's direction for the ingress build
 export VERILOG_TOP_PARAMS = $(SK_PARAMS)

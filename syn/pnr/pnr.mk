@@ -2,7 +2,8 @@
 
 PNR_DIR := $(abspath $(BUILD))/pnr
 PNR_CORES ?= 2
-PNR_JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); [ $$n -gt 3 ] && n=3; [ $$n -lt 1 ] && n=1; echo $$n)
+PNR_JOBS ?= $(shell n=$$(( $$(nproc) / 2 )); m=$$(awk '/MemTotal/ {print int($$2 / 6291456)}' /proc/meminfo); \
+	[ $$n -gt $$m ] && n=$$m; [ $$n -lt 1 ] && n=1; echo $$n)
 PNR_TABLE := syn/pnr/units.tsv
 
 # Units as build/unit. Each row gives the units laid out before it and kept
@@ -27,6 +28,12 @@ pnr_flow = env -u MAKEFLAGS -u MAKELEVEL -u MFLAGS TMPDIR=/tmp \
 
 PNR_STEPS = synth floorplan place cts route do-finish
 
+# Sources of every layout, so that a change runs the units again
+PNR_SOURCES = $(PNR_TABLE) syn/config.mk $(filter-out $(PNR_TABLE),$(wildcard syn/pnr/*)) \
+	$(filter-out +%,$(shell cat rtl/egress.f rtl/ingress.f)) $(wildcard rtl/include/*.vh) \
+	rtl/common/sk_ram_macro_sp.v rtl/common/sk_ram_macro_sp_cell.v \
+	rtl/common/sk_ram_macro_1r1w.v rtl/common/sk_ram_macro_1r1w_cell.v
+
 .PHONY: pnr pnr-units pnr-report pnr-unit
 
 # Lay out every unit, then simulate the synthesized builds
@@ -47,8 +54,9 @@ pnr-unit: $(PNR_DIR)/$(PNR_UNIT)/pnr.done
 # Lay out a unit after the units it holds as macros, check it against its
 # limits and write its abstract for the units above it
 define pnr_rule
-$(PNR_DIR)/$(1)/pnr.done: $(PNR_TABLE) $(foreach block,$(call pnr_blocks,$(1)),$(PNR_DIR)/$(call pnr_build,$(1))/$(block)/pnr.done)
-	@mkdir -p $$(@D); rm -f $$@
+$(PNR_DIR)/$(1)/pnr.done: $(PNR_SOURCES) $(foreach block,$(call pnr_blocks,$(1)),$(PNR_DIR)/$(call pnr_build,$(1))/$(block)/pnr.done)
+	@rm -f $$@
+	@$(if $(filter synth,$(firstword $(PNR_STEPS))),rm -rf $$(@D);) mkdir -p $$(@D)
 	@start=$$$$(date +%s); \
 	for step in $(PNR_STEPS); do \
 	  echo "pnr: $(1): $$$$step"; \
@@ -69,8 +77,9 @@ $(PNR_DIR)/$(1)/pnr.done: $(PNR_TABLE) $(foreach block,$(call pnr_blocks,$(1)),$
 endef
 $(foreach unit,$(PNR_UNITS),$(eval $(call pnr_rule,$(unit))))
 
-# Summarize every unit, failing on a missing or failing one
+# Summarize every unit, failing on a missing, stale or failing one
 pnr-report:
 	@fail=0; for unit in $(PNR_UNITS); do \
+	  test -f $(PNR_DIR)/$${unit}/pnr.done || { echo "pnr: $${unit} has not passed"; fail=1; }; \
 	  python3 syn/pnr/report.py $(PNR_DIR)/$${unit}/reports/asap7/$${unit#*/}/base $${unit} || fail=1; \
 	done; exit $$fail

@@ -4,7 +4,7 @@
 source $::env(SK_PNR_DIR)/port_delays.tcl
 set_propagated_clock [get_clocks clk]
 estimate_parasitics -placement
-sk_port_delays -reference_pin [sk_port_reference]
+sk_port_delays [sk_port_reference]
 
 # Repair setup and hold, then legalize
 repair_timing_helper

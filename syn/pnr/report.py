@@ -56,7 +56,11 @@ def end_slacks(lines, name):
     for line in lines:
         row = END_ROW.match(line.strip())
         if row:
-            slacks.append(float(row.group(3)))
+            # A slack printed as 0.000 can still be a violation
+            slack = float(row.group(3))
+            if row.group(4) == "VIOLATED":
+                slack = min(slack, -0.001)
+            slacks.append(slack)
         elif not END_SKIP.match(line.strip()):
             fail(f"unparsed line in {name}: {line}")
     return slacks
@@ -128,6 +132,10 @@ def main():
         if not setup_worst or not hold_worst:
             fail(f"no timed path at {corner}")
         power = read_power(section(sections, f"power {corner}"), f"power {corner}")
+        if min(setup_worst) < 0 and not setup_fail:
+            misses.append(f"worst setup path fails at {corner} but no failing endpoint is listed")
+        if min(hold_worst) < 0 and not hold_fail:
+            misses.append(f"worst hold path fails at {corner} but no failing endpoint is listed")
         if setup_fail:
             misses.append(f"{len(setup_fail)} setup endpoints fail at {corner}")
         if hold_fail:

@@ -68,21 +68,21 @@ foreach corner $::env(CORNERS) {
   puts "pnr sta: $corner corner"
   sk_section $rpt "setup_worst $corner"
   report_checks -scenes $corner -path_delay max -group_path_count 1 -endpoint_path_count 1 \
-    -format end -digits 1 >> $rpt
+    -format end -digits 3 >> $rpt
   sk_section $rpt "setup_failing $corner"
   report_checks -scenes $corner -path_delay max -group_path_count 1000000 \
-    -endpoint_path_count 1 -slack_max 0 -format end -digits 1 >> $rpt
+    -endpoint_path_count 1 -slack_max 0 -format end -digits 3 >> $rpt
   sk_section $rpt "hold_worst $corner"
   report_checks -scenes $corner -path_delay min -group_path_count 1 -endpoint_path_count 1 \
-    -format end -digits 1 >> $rpt
+    -format end -digits 3 >> $rpt
   sk_section $rpt "hold_failing $corner"
   report_checks -scenes $corner -path_delay min -group_path_count 1000000 \
-    -endpoint_path_count 1 -slack_max 0 -format end -digits 1 >> $rpt
+    -endpoint_path_count 1 -slack_max 0 -format end -digits 3 >> $rpt
   sk_section $rpt "power $corner"
   report_power -scene $corner >> $rpt
 }
 
 # Keep the worst setup path of the slow corner for reading
 sk_section $rpt worst_path
-report_checks -scenes [lindex $::env(CORNERS) 0] -path_delay max -fields {fanout} -digits 1 >> $rpt
+report_checks -scenes [lindex $::env(CORNERS) 0] -path_delay max -fields {fanout} -digits 3 >> $rpt
 sk_section $rpt end
