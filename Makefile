@@ -34,6 +34,7 @@ endif
 -include syn/layout.mk
 -include dv/formal/formal.mk
 -include dv/coverage/coverage.mk
+-include dv/gls/gls.mk
 
 .PHONY: help lint lint-verilator lint-slang test test-units elab model mutants formal coverage venv
 

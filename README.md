@@ -112,6 +112,7 @@ minutes on a machine that may have only 2 cores, and the job counts follow
 | `make model` | The two Murphi models, checked with rumur (outside CI). |
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, one make job per row, each on a copy of the RTL against the smallest test that catches it. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
+| `make gls` | Gate-level simulation in Icarus of each synthesized netlist (outside CI): reset from X with every control output known, then one traffic test checked by `esp_check.py` (egress) or the fixed ingress cases. `make gls-rtl` runs the same testbench on the RTL. See `dv/gls/README.rst`. |
 | `make layout LAYOUT_UNIT=<module>` | One unit through the ASAP7 reference flow to detailed routing (outside CI), with its own configuration and SDC from `syn/layout`, then setup and hold WNS and TNS at both corners, DRC violations, core area, utilization, macros and power. `make layout-report` prints the same for every unit in `syn/layout`. |
 
 ## Measured results
@@ -302,6 +303,16 @@ Limits of what is built:
   `sk_cbh_eng` netlists have no path from an input to an output, so their
   SDCs give every port half the period. In `sk_evt` the ports that are
   block ports take the block's 600 ps budgets.
+- `make gls` does not pass. Icarus cannot compile either synthesized
+  netlist within the memory of the project machines (the egress compile
+  held 17.1 GB and was still growing), so neither netlist has been
+  simulated at gate level.
+- From unknown initial values the egress build sends no packet in Icarus,
+  on the RTL as well (`make gls-rtl-egress`). The valid registers of the
+  back editor's header pipeline stay X after reset, and setting them to 0
+  at the start of a run did not let a packet through, so the cause has not
+  been traced. The reset check passes on both builds' RTL, and the ingress
+  traffic test passes on the RTL.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
