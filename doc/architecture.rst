@@ -1136,71 +1136,62 @@ the period for the stage registers and the logic around the round.
 Layout
 ------
 
-``make layout LAYOUT_UNIT=<module>`` takes one unit through the ASAP7
-reference flow, from synthesis through detailed routing to the final
-reports, in ``build/layout/<module>``. Every unit that is laid out has a flow
-configuration and an SDC of its own in ``syn/layout``. The configuration
-reads the synthesis settings of ``syn/config.mk`` (slang reader,
-hierarchical synthesis, macro list, both corners) and adds the unit's top
-module, file list, SDC, core utilization and placement density.
+Each build has far more cells than one layout on the project machines can
+take, so ``make pnr`` lays the builds out unit by unit. The units are the
+rows of ``syn/pnr/units.tsv``. Together they contain every module of both
+builds, and each row gives the parameters that the unit's instance gets in
+its build. A row may name units laid out before it, which it then holds as
+macros. Their abstracts (``<unit>.lef`` and one Liberty model per corner)
+come from the flow's ``generate_abstract`` step, and the synthesis of the
+parent keeps them as black boxes. The rows for ``sk_frm_back``,
+``sk_frm_back_ing``, ``sk_gcm``, ``sk_cbh``, ``sk_sac_ctl``, ``sk_sac``
+and the two tops are built this way, so the logic and wiring between the
+units is laid out too.
 
-When the flow has finished, OpenSTA times the routed unit with its extracted
-parasitics and propagated clock at the slow (WC) and fast (BC) corners, and
-``syn/layout_report.py`` prints the setup and hold WNS and TNS of each
-corner, the DRC violations left by the detailed router, the core area and
-utilization, the macro count and the power. ``make layout-report`` prints
-the same for every unit in ``syn/layout``. It fails when a report, one of
-its sections or a line in it cannot be read, so a unit that has not been
-laid out fails it.
+Every unit uses the one configuration ``syn/pnr/config.mk``, which reads
+the synthesis settings of ``syn/config.mk`` (slang reader, macro list,
+both corners), synthesizes the unit flat and fills the core to 40%. Every
+unit also uses the one SDC ``syn/pnr/constraints.sdc`` with the 2.22 ns
+clock and 50 ps of uncertainty for setup and hold. After clock-tree
+synthesis the hook ``syn/pnr/post_cts.tcl`` ties the port delays to the
+clock tree and repairs setup and hold.
 
-A whole build is too large to place and route on the project machines, so
-you lay out units one at a time.
+When the flow has finished, OpenSTA checks the routed unit with its
+extracted parasitics and propagated clock at the slow (WC) and fast (BC)
+corners, and ``syn/pnr/report.py`` fails the unit on any violated setup or
+hold endpoint, any DRC violation left by the detailed router, any signal
+net without a routed wire, any input without a delay or endpoint without a
+check, or a report that cannot be read. ``make pnr`` also fails on a unit
+that did not run or is older than its sources, and it runs ``make gls``.
 
 Port budgets
 ~~~~~~~~~~~~
 
-The unit SDCs use the 2.22 ns clock with 50 ps of setup uncertainty. A path
-between two units is shared evenly between them. Every input therefore has
-a maximum delay of 1,110 ps, the half of the period that the sending unit
-uses, and every output a maximum delay of 1,110 ps, the half that the
-receiving unit uses. Budgets of less than half a period at both ends would
-let the two unit runs pass a path that takes more than one period in the
-build. Ports that are also ports of the block get the same split, which is
-stricter than the 600 ps of the block SDC. The reset is timed like data,
-because it comes from the synchronizer flop in the top and its tree is
-built inside the unit.
+A path between two units is shared evenly between them. An input has a
+maximum delay of 1,110 ps, the half of the period that the sending unit
+uses, and an output a maximum delay of 1,110 ps, the half that the
+receiving unit uses. The reset is timed like data, because it comes from
+the synchronizer flop in the top and its tree is built inside the unit.
+Hold takes a minimum delay of 60 ps on every input, for a neighbouring
+flop that drives the port directly, and -10 ps on every output, so that
+the two ends of a path between units together cover the uncertainty.
 
-Hold is checked with separate minimum delays: 60 ps on every input, which
-stands for a neighbouring flop that drives the port directly, and 0 ps on
-every output. The hold uncertainty is 10 ps, because jitter does not act
-between launch and capture on the same edge and the built clock tree gives
-the real skew.
+A port that carries a port of the build under the same name is timed
+against the clock port as in the block constraints. An input of the build
+arrives at 600 ps. An output of the build leaves 600 ps before the edge,
+or at half the period when another unit also reads it (``s_axis_pkt_tready``
+and the ``m_axis_pkt`` valid, keep, last and user), and a unit that reads
+such an output takes it at half the period.
+
+Once the clock tree is built, the other ports are timed against the clock
+pin of the unit's flop of median slow-corner latency, because the flops of
+a neighbouring unit hang on the same balanced tree of the build. Without
+this the ports would be launched and captured at the clock port while the
+unit's flops sit several hundred picoseconds down its tree, and hold
+repair would buffer every input by that much.
 
 Layout results
 ~~~~~~~~~~~~~~
 
-.. list-table::
-   :header-rows: 1
-
-   * - Unit (file list)
-     - Cells after synthesis
-     - Macros
-     - Core area (um2)
-     - Utilization
-     - Result
-   * - ``sk_lkp`` (ingress)
-     - 35,131
-     - 4 (``fakeram7_256x256``)
-     - 45,393
-     - 35%
-     - floorplan and macro placement done, the run ended during global
-       placement without a result
-
-The figures come from ``make layout LAYOUT_UNIT=sk_lkp``. The four table
-macros take 11,172 um2 of the 16,090 um2 of cell and macro area. On a
-machine shared with other runs, synthesis took 21 minutes and the floorplan
-61 minutes, and the memory group of the run peaked at 0.8 GB up to
-placement.
-
-``sk_evt`` and ``sk_cbh_eng`` (egress file list) have their
-configurations and SDCs but have not been laid out.
+No unit has passed all of its checks on the present tree. The known
+issues of the README list the misses and the units that were not run.

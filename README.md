@@ -113,7 +113,7 @@ minutes on a machine that may have only 2 cores, and the job counts follow
 | `make mutants` | Planted-fault runs from `dv/mutants/mutants.tsv`, one make job per row, each on a copy of the RTL against the smallest test that catches it. The rows are deliberate test bugs. A survivor passes only with an eqy proof in `dv/mutants` or a written waiver (at most two). |
 | `make synth` | Yosys and OpenSTA on ASAP7 at 450 MHz, slow corner (outside CI). `make -j2 synth` runs the two builds side by side. `make synth-report` prints cells per unit, slack and the 20 worst paths, and `make synth-unit SYN_UNIT=<module>` does the same for one module. |
 | `make gls` | Gate-level simulation in Icarus of each synthesized netlist (outside CI): reset from X with every control output known, then one traffic test checked by `esp_check.py` (egress) or the fixed ingress cases. `make gls-rtl` runs the same testbench on the RTL. See `dv/gls/README.rst`. |
-| `make layout LAYOUT_UNIT=<module>` | One unit through the ASAP7 reference flow to detailed routing (outside CI), with its own configuration and SDC from `syn/layout`, then setup and hold WNS and TNS at both corners, DRC violations, core area, utilization, macros and power. `make layout-report` prints the same for every unit in `syn/layout`. |
+| `make pnr` | Layout of both builds unit by unit through the ASAP7 reference flow (outside CI), then `make gls`. Every unit of `syn/pnr/units.tsv` goes through synthesis, floorplan, placement, clock-tree synthesis, routing and the final report with the one configuration `syn/pnr/config.mk` and the one SDC `syn/pnr/constraints.sdc`. A parent row keeps the units laid out before it as macros through their abstracts. Each unit must have every net routed, no DRC violation after detailed routing and no negative setup or hold slack at the slow (WC) and fast (BC) corners, and `make pnr` fails on any unit that misses, did not run or is older than its sources. `make pnr-unit PNR_UNIT=<build>/<unit>` lays out one unit and the units below it, and `make pnr-report` prints the results. |
 
 ## Measured results
 
@@ -281,28 +281,38 @@ Limits of what is built:
 - With 12 or 13 refetches in progress, dispatch reads no contexts. Whether
   this can deadlock when the refetches wait on lookup results held behind
   that stop has not been shown either way.
-- A whole build cannot be placed and routed on the project machines. The
-  builds have about 1.8 to 2.1 million cells, and the machines have 24 GB,
-  route about 30,000 cells an hour, and need about 18 GB for 60,000 cells
-  on ASAP7. Layout is therefore run unit by unit (`make layout`), and the
-  floorplan of the full egress build has not been run.
-- No unit has been laid out to the end yet, so there are no routed
-  two-corner figures. The `sk_lkp` run (`make layout LAYOUT_UNIT=sk_lkp`)
-  ended during global placement without a result. The `sk_evt` run (`make
-  layout LAYOUT_UNIT=sk_evt`, 55,224 cells after synthesis) passed
-  placement, clock-tree synthesis and global routing and was stopped in
-  its first detailed-routing pass, which had reached 30% with about 18 GB
-  in use. After clock-tree synthesis its setup WNS and TNS were 0 at the
-  slow corner (worst slack +2.72 ps). After global routing the paths from
-  `rst_n` to the AXI4-Lite readies had +3.16 ps (`s_axil_awready`), +4.33
-  ps (`s_axil_wready`) and +39.31 ps (`s_axil_arready`), and the unit had
-  a WNS of -5.05 ps and a TNS of -7.95 ps on paths from
-  `m_axis_pkt_tkeep` to the byte counters. Hold repair on the reset tree
-  adds about 190 ps to the ready paths, so their margin may change after
-  detailed routing. `sk_cbh_eng` has not been laid out. The `sk_lkp` and
-  `sk_cbh_eng` netlists have no path from an input to an output, so their
-  SDCs give every port half the period. In `sk_evt` the ports that are
-  block ports take the block's 600 ps budgets.
+- `make pnr` does not pass. Each build has about 1.7 to 2.0 million cells,
+  far past the 40,000 at which the requirements allow layout unit by unit,
+  so the builds are laid out unit by unit from one configuration and SDC.
+  The units are the modules of `syn/pnr/units.tsv`, which together contain
+  every module of both builds, each with the parameters its instance gets.
+  A unit above them (for example `sk_frm_back`, `sk_gcm`, `sk_cbh`,
+  `sk_sac` and the two tops) holds the units below it as macros. A port
+  between two units gets half the period on each side, a port that carries
+  a port of the build gets the 600 ps of the block constraints against the
+  clock port, and after the clock tree is built the ports between units
+  are timed against the clock pin of the unit's median-latency flop.
+  No unit has passed all of its checks yet, and the layouts listed as not
+  run were not run on the present tree. Several units are far too large
+  for one layout on these machines (`sk_gcm_aes` about 243,000 cells with
+  its 28 rounds, `sk_sac_cmd` about 110,000, `sk_sac_dispatch` about
+  122,000 with its job queue, `sk_sac_lines` about 98,000), and the rows
+  above them cannot run before them.
+- A combinational path through a unit from an input to an output gets no
+  time under the even split. `sk_frm_back_emit` misses by about 340 ps on
+  `hdr_pop` and 230 ps on `body_pop` (slow corner, after clock-tree
+  synthesis, on a run of the unit before the last change of the port
+  rules), and the worst synthesized egress path crosses `sk_frm_back`, the
+  top and `sk_sac` in the same way. These handshakes need a register at
+  the unit boundary or budgets taken from the synthesized build, and
+  neither is done.
+- In `sk_evt` the AXI4-Lite readies are gated by `rst_n` so that an access
+  in the first cycle after reset is taken. Under the unit split `rst_n`
+  arrives at half the period and the readies leave 600 ps before the edge,
+  which leaves about 460 ps less the unit's clock latency for the gate and
+  its reset buffering. A registered ready would open one cycle later, and a
+  copy of the synchronizer's last stage inside the unit could release in a
+  different cycle from the one in the top, so neither was made.
 - `make gls` does not pass. Icarus cannot compile either synthesized
   netlist within the memory of the project machines (the egress compile
   held 17.1 GB and was still growing), so neither netlist has been
