@@ -299,13 +299,27 @@ Limits of what is built:
   122,000 with its job queue, `sk_sac_lines` about 98,000), and the rows
   above them cannot run before them.
 - A combinational path through a unit from an input to an output gets no
-  time under the even split. `sk_frm_back_emit` misses by about 340 ps on
-  `hdr_pop` and 230 ps on `body_pop` (slow corner, after clock-tree
-  synthesis, on a run of the unit before the last change of the port
-  rules), and the worst synthesized egress path crosses `sk_frm_back`, the
-  top and `sk_sac` in the same way. These handshakes need a register at
-  the unit boundary or budgets taken from the synthesized build, and
-  neither is done.
+  time under the even split. `sk_gcm_xor` (egress, `make pnr-unit
+  PNR_UNIT=egress/sk_gcm_xor`) was laid out to the end with every net
+  routed, no DRC violation and no hold violation, and misses setup by
+  263.3 ps at WC and 147.4 ps at BC on four readies that follow input
+  valids (`len_ready`, `ks_ready`, `gcm_fe_tready`, `tap_valid`). An
+  earlier run of `sk_frm_back_emit` missed by about 340 ps on `hdr_pop`
+  in the same way, and the worst synthesized egress path crosses
+  `sk_frm_back`, the top and `sk_sac` as well. These handshakes need a
+  register at the unit boundary or budgets taken from the synthesized
+  build, and neither is done.
+- `sk_frm_back_merge` (egress) stops in clock-tree synthesis. The clock
+  tree of its register-file macros arrives later than that of its flops,
+  and hold repair reaches the flow's buffer limit (3,792 buffers, worst
+  hold slack -91.9 ps at the write-data pins of the `fakeregfile_32x46`
+  macros). Before placement both builds already show -52.3 ps at such
+  pins. Balancing the macro and flop sinks in clock-tree synthesis was
+  not tried.
+- Of the other rows, `sk_frm_parse`, `sk_frm_back_hdr`,
+  `sk_frm_back_emit` and `sk_sac_refetch` (egress) were still running when
+  these figures were written, and every other row was not run on the
+  present tree.
 - In `sk_evt` the AXI4-Lite readies are gated by `rst_n` so that an access
   in the first cycle after reset is taken. Under the unit split `rst_n`
   arrives at half the period and the readies leave 600 ps before the edge,
