@@ -316,15 +316,16 @@ Limits of what is built:
   macros). Before placement both builds already show -52.3 ps at such
   pins. Balancing the macro and flop sinks in clock-tree synthesis was
   not tried.
-- `sk_frm_parse` (egress) was laid out to the end with every net routed, no
-  DRC violation and setup met at both corners (worst slack +320.6 ps at
-  WC), and misses hold at BC on five internal flops by up to 2.6 ps
-  (`handle_s2`, `v4_total_s2`). The flow repairs hold to a margin of 0 ps
-  before routing, and routing takes the last picoseconds. A repair margin
-  of some picoseconds was not tried.
-- Of the other rows, `sk_frm_back_hdr`, `sk_frm_back_emit` and
-  `sk_sac_refetch` (egress) were still running when these figures were
-  written, and every other row was not run on the present tree.
+- `sk_frm_parse` and `sk_frm_back_hdr` (egress) were laid out to the end
+  with every net routed, no DRC violation and setup met at both corners
+  (worst slack +320.6 ps and +206.1 ps at WC). Both miss hold at BC on
+  internal flops, by up to 2.6 ps on 5 endpoints (`handle_s2`,
+  `v4_total_s2`) and by up to 3.3 ps on 22 endpoints. The flow repairs hold
+  to a margin of 0 ps before routing, and routing takes the last
+  picoseconds. A repair margin of some picoseconds was not tried.
+- `sk_frm_back_emit` and `sk_sac_refetch` (egress) and `sk_lkp` (ingress)
+  were stopped in detailed routing on the present tree, and every other
+  row was not run on it.
 - In `sk_evt` the AXI4-Lite readies are gated by `rst_n` so that an access
   in the first cycle after reset is taken. Under the unit split `rst_n`
   arrives at half the period and the readies leave 600 ps before the edge,
