@@ -337,12 +337,13 @@ Limits of what is built:
   netlist within the memory of the project machines (the egress compile
   held 17.1 GB and was still growing), so neither netlist has been
   simulated at gate level.
-- From unknown initial values the egress build sends no packet in Icarus,
-  on the RTL as well (`make gls-rtl-egress`). The valid registers of the
-  back editor's header pipeline stay X after reset, and setting them to 0
-  at the start of a run did not let a packet through, so the cause has not
-  been traced. The reset check passes on both builds' RTL, and the ingress
-  traffic test passes on the RTL.
+- From unknown initial values the egress RTL sends no packet in Icarus
+  (`make gls-rtl-egress`). `done_bits` in `sk_frm_back` and `slot_ready_q`
+  in `sk_cbh_coll` are set by shifting a valid by a slot number that is X
+  until it is first written, and a shift by an unknown amount is all X. In
+  two-state logic a shifted zero stays zero, so the block does not depend
+  on these values. The reset check passes on both builds' RTL, and the
+  ingress traffic test passes on the RTL.
 - When CBC packets arrive faster than the pool processes them, the front
   editor waits at the next CBC packet and GCM traffic behind it slows down
   as well. With one 1,500-byte CBC packet in two, GCM falls to 25.9 Gb/s in
