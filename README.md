@@ -154,7 +154,7 @@ tunnel mode, 64 cached SAs, 128-packet streams and no backpressure.
 | Proofs | every one passes | 8 of 8, all unbounded | `make formal` |
 | Proof of the replay commit (a sequence number accepted at most once, the window changed only at an accepted commit) | proved at a 16-packet window | missed: no proof exists | `make formal` |
 | Proof of single disposition (one delivery, exception or drop record per input packet) | proved at four cache entries | missed: no proof exists | `make formal` |
-| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 72 min 46 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`), with layout runs on the other cores for its first hour | `.ci/run` |
+| CI, the test command of this README in `.ci/run` | at most 80 minutes on 2 cores | 70 min 4 s on 2 cores (`taskset -c 0,1`, job counts from `nproc`) | `.ci/run` |
 | Clock | 450 MHz in ASAP7 | met before placement at the slow corner: worst setup slack +99.5 ps (egress) and +200.7 ps (ingress), no failing endpoint | `make synth` |
 
 The CBC figures use IPv6 tunnel traffic of one CBC SA at a time, measured
